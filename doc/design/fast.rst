@@ -1,0 +1,79 @@
+Fast control and timing
+=======================
+
+The fast control unit (``lia_fast``) owns the time base of the block and turns the five
+asynchronous strobes, each through its own filter (``lia_fast_strobe``), into one record per BX.
+
+Time base
+---------
+
+The phase counter runs 0 to 7 from the first cycle after reset. ``o_bx_strobe`` is phase 0.
+``o_bx_free`` increments in the cycle after phase 7. Both counters are triplicated registers whose
+copies load the voted value plus one, so an upset is corrected in the next cycle.
+
+Strobe filter
+-------------
+
+A synchronized sample of pin sample a reaches the filter in cycle a+2. The filter keeps its state
+(low or high), a count of consecutive high samples and a count of consecutive low samples, each
+saturating at 15. In the low state a run that reaches the minimum width accepts the strobe. A
+shorter run that ends low is a glitch. In the high state a run of low samples as long as the
+minimum width returns the filter to the low state. A high run that passes the maximum width is
+flagged once per accepted pulse. The accept, glitch and too-wide pulses are registered and go to
+``o_events`` in cycle a+3.
+
+Pipeline
+--------
+
+Acceptances of BX m arrive in cycles 8m+3 to 8m+10 and are ORed into one bit per strobe. Phase 3
+of BX m+1 evaluates BX m and the record is published at phase 4.
+
+======  =====  ==================================================================
+cycle   phase  step
+======  =====  ==================================================================
+8m+9    1      synchronized sample 8m+7 reaches the filter
+8m+10   2      last acceptance of BX m registered
+8m+11   3      BX m evaluated, counters and candidate loaded
+8m+12   4      ``o_bx_rec`` of BX m and the ``bx0_error`` pulse
+======  =====  ==================================================================
+
+The wrapped increment of the BX counter, its comparison with the BXN offset, the two L1A
+increments and the candidate age tests are registered in the phases before phase 3, so phase 3
+holds only multiplexers. The phase 3 of BX 0 evaluates no BX and is skipped by a triplicated
+start flag. The BX counter resets to 4095, whose wrapped increment is 0 for every orbit length.
+
+Evaluation of BX m
+------------------
+
+==================  ==============================================================
+value               rule
+==================  ==============================================================
+bxn(m)              offset if BC reset or realignment, else the wrapped increment
+BX0 match           BX0 and (BC reset or increment equal to the offset)
+realignment         auto resync, mismatching BX0, no resync, candidate age + 1
+                    equal to the orbit length
+candidate           cleared by auto resync off, realignment, matching BX0, BC reset
+                    or resync, set to age 0 by another mismatching BX0, aged while
+                    age + 1 is below the orbit length, otherwise cleared
+L1A number          offset if resync, else the counter
+L1A counter         number, plus one if an L1A is dated to BX m
+error flag          (flag and not resync) or mismatching BX0
+==================  ==============================================================
+
+Storage
+-------
+
+======================  =====  ===========
+register                bits   triplicated
+======================  =====  ===========
+phase counter           3      yes
+free BX index           10     yes
+BX counter              12     yes
+L1A counter             24     yes
+resync candidate        13     yes
+start flag              1      yes
+strobe filters, dating  5x14   no
+BX record, error flag   53     no
+======================  =====  ===========
+
+The precomputed values are single copies reloaded every cycle from the voted counters.

@@ -1,0 +1,328 @@
+module lia_fast
+  import lia_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_bx0,
+    input  logic                         i_bc_reset,
+    input  logic                         i_l1a,
+    input  logic                         i_resync,
+    input  logic                         i_test_pulse,
+    // the shared configuration is read field by field
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                         i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         [  PHASE_W-1:0] o_phase,
+    output logic         [BX_FREE_W-1:0] o_bx_free,
+    output bx_rec_t                      o_bx_rec,
+    output logic                         o_bx_strobe,
+    output fast_events_t                 o_events
+);
+
+  // a strobe accepted at sample a reaches the dating register in cycle a+3
+  localparam logic [PHASE_W-1:0] DATE_PHASE = PHASE_W'(3);
+  localparam int CAND_W = BXN_W + 1;
+
+  logic [PHASE_W-1:0] phase;
+  logic [BX_FREE_W-1:0] bx_free;
+  logic [BXN_W-1:0] bxn;
+  logic [L1A_NUM_W-1:0] l1a_count;
+  logic [CAND_W-1:0] cand;
+  logic cand_valid;
+  logic [BXN_W-1:0] cand_age;
+  logic date_now;
+
+  // corrections of timing state are not configuration upsets, so the mismatch flags stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  // phase and free-running bx index
+  lia_tmr_reg #(
+      .WIDTH(PHASE_W),
+      .RESET_VALUE('0)
+  ) u_phase (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(1'b1),
+      .i_d(phase + PHASE_W'(1)),
+      .o_q(phase),
+      .o_mismatch()
+  );
+
+  lia_tmr_reg #(
+      .WIDTH(BX_FREE_W),
+      .RESET_VALUE('0)
+  ) u_bx_free (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(phase == PHASE_W'(PHASES - 1)),
+      .i_d(bx_free + BX_FREE_W'(1)),
+      .o_q(bx_free),
+      .o_mismatch()
+  );
+
+  // the dating phase of bx 0 belongs to no bx, so it is skipped
+  logic dating;
+
+  lia_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_dating (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(phase == DATE_PHASE),
+      .i_d(1'b1),
+      .o_q(dating),
+      .o_mismatch()
+  );
+
+  assign date_now = (phase == DATE_PHASE) && dating;
+
+  // strobe filters
+  logic [NUM_STROBES-1:0] strobe_sync;
+  logic [NUM_STROBES-1:0] accept;
+  logic [NUM_STROBES-1:0] glitch;
+  logic [NUM_STROBES-1:0] too_wide;
+  logic [3:0] min_width;
+  logic [3:0] max_width;
+
+  lia_sync #(
+      .WIDTH(NUM_STROBES)
+  ) u_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async({i_test_pulse, i_resync, i_l1a, i_bc_reset, i_bx0}),
+      .o_sync (strobe_sync)
+  );
+
+  always_comb begin
+    min_width = i_cfg.strobe_min_width;
+    if (min_width == 4'd0) begin
+      min_width = 4'd1;
+    end else if (min_width > 4'd8) begin
+      min_width = 4'd8;
+    end
+    max_width = (i_cfg.strobe_max_width < min_width) ? min_width : i_cfg.strobe_max_width;
+  end
+
+  for (genvar s = 0; s < NUM_STROBES; s++) begin : g_strobe
+    lia_fast_strobe u_strobe (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_sample(strobe_sync[s]),
+        .i_min_width(min_width),
+        .i_max_width(max_width),
+        .o_accept(accept[s]),
+        .o_glitch(glitch[s]),
+        .o_too_wide(too_wide[s])
+    );
+  end
+
+  // dating: acceptances of bx m arrive in cycles 8m+3 .. 8m+10
+  logic [NUM_STROBES-1:0] seen_r;
+  logic [NUM_STROBES-1:0] seen;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r <= '0;
+    end else begin
+      seen_r <= ((phase == DATE_PHASE) ? '0 : seen_r) | accept;
+    end
+  end
+
+  assign seen = seen_r;
+
+  // precomputed next values, stable before the dating phase
+  logic [BXN_W-1:0] bxn_base_r;
+  logic bxn_base_match_r;
+  logic [L1A_NUM_W-1:0] l1a_inc_r;
+  logic [L1A_NUM_W-1:0] l1a_offset_inc_r;
+  logic cand_due_r;
+  logic cand_keep_r;
+  logic [BXN_W:0] bxn_plus_one;
+  logic [BXN_W:0] cand_age_plus_one;
+
+  assign bxn_plus_one = {1'b0, bxn} + (BXN_W + 1)'(1);
+  assign cand_age_plus_one = {1'b0, cand_age} + (BXN_W + 1)'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bxn_base_r <= '0;
+      bxn_base_match_r <= 1'b0;
+      l1a_inc_r <= '0;
+      l1a_offset_inc_r <= '0;
+      cand_due_r <= 1'b0;
+      cand_keep_r <= 1'b0;
+    end else begin
+      bxn_base_r <= (bxn_plus_one >= {1'b0, i_cfg.orbit_length}) ? '0 : bxn_plus_one[BXN_W-1:0];
+      bxn_base_match_r <= (bxn_base_r == i_cfg.bxn_offset);
+      l1a_inc_r <= l1a_count + L1A_NUM_W'(1);
+      l1a_offset_inc_r <= i_cfg.l1a_offset + L1A_NUM_W'(1);
+      cand_due_r <= cand_valid && (cand_age_plus_one == {1'b0, i_cfg.orbit_length});
+      cand_keep_r <= cand_valid && (cand_age_plus_one < {1'b0, i_cfg.orbit_length});
+    end
+  end
+
+  // bx m, evaluated in phase 3 of bx m+1
+  logic bx0;
+  logic bc_reset;
+  logic l1a;
+  logic resync;
+  logic bx0_match;
+  logic bx0_mismatch;
+  logic realign;
+  logic [BXN_W-1:0] bxn_now;
+  logic [L1A_NUM_W-1:0] l1a_number;
+  logic [L1A_NUM_W-1:0] l1a_count_nxt;
+  logic [CAND_W-1:0] cand_nxt;
+  logic bx0_error_flag_r;
+  logic bx0_error_flag_nxt;
+
+  assign bx0 = seen[STROBE_BX0];
+  assign bc_reset = seen[STROBE_BC_RESET];
+  assign l1a = seen[STROBE_L1A];
+  assign resync = seen[STROBE_RESYNC];
+
+  // a bc reset in the same bx is applied before the check
+  assign bx0_match = bx0 && (bc_reset || bxn_base_match_r);
+  assign bx0_mismatch = bx0 && !bx0_match;
+
+  // resync clears the candidate before this bx0 is looked at
+  assign realign = i_cfg.auto_resync && bx0_mismatch && cand_due_r && !resync;
+
+  assign bxn_now = (bc_reset || realign) ? i_cfg.bxn_offset : bxn_base_r;
+
+  // resync acts before an l1a of the same bx
+  assign l1a_number = resync ? i_cfg.l1a_offset : l1a_count;
+  always_comb begin
+    if (resync) begin
+      l1a_count_nxt = l1a ? l1a_offset_inc_r : i_cfg.l1a_offset;
+    end else begin
+      l1a_count_nxt = l1a ? l1a_inc_r : l1a_count;
+    end
+  end
+
+  always_comb begin
+    cand_nxt = '0;
+    if (!i_cfg.auto_resync || realign || bx0_match || bc_reset || resync) begin
+      cand_nxt = '0;
+    end else if (bx0_mismatch) begin
+      cand_nxt = {1'b1, BXN_W'(0)};
+    end else if (cand_keep_r) begin
+      cand_nxt = {1'b1, cand_age_plus_one[BXN_W-1:0]};
+    end
+  end
+
+  assign bx0_error_flag_nxt = (bx0_error_flag_r && !resync) || bx0_mismatch;
+
+  // triplicated counters, loaded once per bx
+  lia_tmr_reg #(
+      .WIDTH(BXN_W),
+      .RESET_VALUE('1)
+  ) u_bxn (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(date_now),
+      .i_d(bxn_now),
+      .o_q(bxn),
+      .o_mismatch()
+  );
+
+  lia_tmr_reg #(
+      .WIDTH(L1A_NUM_W),
+      .RESET_VALUE(CFG_DEFAULT.l1a_offset)
+  ) u_l1a_count (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(date_now),
+      .i_d(l1a_count_nxt),
+      .o_q(l1a_count),
+      .o_mismatch()
+  );
+
+  lia_tmr_reg #(
+      .WIDTH(CAND_W),
+      .RESET_VALUE('0)
+  ) u_cand (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(date_now),
+      .i_d(cand_nxt),
+      .o_q(cand),
+      .o_mismatch()
+  );
+
+  assign cand_valid = cand[BXN_W];
+  assign cand_age   = cand[BXN_W-1:0];
+
+  // record of bx m, out from phase 4 of bx m+1
+  bx_rec_t bx_rec_r;
+  bx_rec_t bx_rec_nxt;
+  logic bx0_error_r;
+
+  always_comb begin
+    bx_rec_nxt = '0;
+    bx_rec_nxt.bx_free = bx_free - BX_FREE_W'(1);
+    bx_rec_nxt.bxn = bxn_now;
+    bx_rec_nxt.l1a = l1a;
+    bx_rec_nxt.l1a_number = l1a_number;
+    bx_rec_nxt.bx0 = bx0;
+    bx_rec_nxt.bc_reset = bc_reset;
+    bx_rec_nxt.resync = resync;
+    bx_rec_nxt.test_pulse = seen[STROBE_TEST_PULSE];
+    bx_rec_nxt.bx0_error_flag = bx0_error_flag_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bx_rec_r <= '0;
+      bx0_error_flag_r <= 1'b0;
+      bx0_error_r <= 1'b0;
+    end else begin
+      bx0_error_r <= date_now && bx0_mismatch;
+      if (date_now) begin
+        bx_rec_r <= bx_rec_nxt;
+        bx0_error_flag_r <= bx0_error_flag_nxt;
+      end
+    end
+  end
+
+  // outputs
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign o_phase = phase;
+  assign o_bx_free = bx_free;
+  assign o_bx_rec = bx_rec_r;
+  assign o_bx_strobe = (phase == '0);
+
+  always_comb begin
+    o_events = '0;
+    o_events.accepted = accept;
+    o_events.glitch = glitch;
+    o_events.too_wide = too_wide;
+    o_events.bx0_error = bx0_error_r;
+  end
+
+`ifndef SYNTHESIS
+  a_phase_wraps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase == PHASE_W'(PHASES - 1)) |=> (phase == '0));
+
+  a_phase_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase != PHASE_W'(PHASES - 1)) |=> (phase == $past(
+      phase
+  ) + PHASE_W'(1)));
+
+  a_bx_free_at_phase0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bx_free != $past(
+      bx_free
+  )) |-> (phase == '0));
+
+  a_record_in_phase4 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_bx_rec != $past(
+      o_bx_rec
+  )) |-> (phase == PHASE_W'(4)));
+
+  a_bx0_error_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_events.bx0_error |-> (phase == PHASE_W'(4)));
+`endif
+
+endmodule

@@ -1,0 +1,159 @@
+module lia_input_automask
+  import lia_pkg::*;
+#(
+    parameter  int NUM_SLICES   = 7,
+    localparam int NUM_CHANNELS = NUM_SLICES * SLICE_CHANNELS,
+    localparam int NUM_GROUPS   = NUM_SLICES * NUM_LAYERS
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic [     PHASE_W-1:0] i_phase,
+    input  logic                    i_enable,
+    input  logic [            14:0] i_half_window,
+    input  logic [             5:0] i_hot_threshold,
+    input  logic [NUM_CHANNELS-1:0] i_filtered,
+    input  logic [NUM_CHANNELS-1:0] i_edges,
+    input  logic [NUM_CHANNELS-1:0] i_clear,
+    output logic [NUM_CHANNELS-1:0] o_automask,
+    output logic [             9:0] o_newly_masked
+);
+
+  localparam logic [PHASE_W-1:0] CAPTURE_PHASE = PHASE_W'(4);
+  localparam int HALF_W = 15;
+  localparam int COUNT_W = 6;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+  localparam logic [HALF_W-1:0] HALF_DEFAULT = HALF_W'(CFG_DEFAULT.automask_window >> 1);
+
+  logic capture;
+  assign capture = (i_phase == CAPTURE_PHASE);
+
+  // half-window position of the bx being captured; reset makes the capture in bx 0
+  // close an empty half-window so that counting starts cleanly at bx 0
+  logic [HALF_W-1:0] half_length_r;
+  logic [HALF_W-1:0] position_r;
+  logic last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_length_r <= HALF_DEFAULT;
+      position_r <= HALF_DEFAULT - HALF_W'(1);
+      last_r <= 1'b1;
+    end else begin
+      last_r <= (position_r >= half_length_r - HALF_W'(1));
+      if (capture) begin
+        if (last_r) begin
+          position_r <= '0;
+          half_length_r <= i_half_window;
+        end else begin
+          position_r <= position_r + HALF_W'(1);
+        end
+      end
+    end
+  end
+
+  // occupancy counters and seen-low bits
+  logic [NUM_CHANNELS-1:0][COUNT_W-1:0] count_r;
+  logic [NUM_CHANNELS-1:0] seen_low_r;
+  logic [NUM_CHANNELS-1:0] hot;
+  logic [NUM_CHANNELS-1:0] stuck;
+  logic [NUM_CHANNELS-1:0] set;
+  logic [NUM_CHANNELS-1:0] newly;
+  logic [NUM_CHANNELS-1:0] automask;
+  logic [COUNT_W-1:0] threshold_less_one;
+  logic hot_enable;
+
+  assign threshold_less_one = i_hot_threshold - COUNT_W'(1);
+  assign hot_enable = i_enable && (i_hot_threshold != '0);
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      hot[c]   = hot_enable && i_edges[c] && (count_r[c] == threshold_less_one);
+      stuck[c] = i_enable && last_r && !seen_low_r[c];
+    end
+  end
+
+  assign set   = capture ? (hot | stuck) : '0;
+  assign newly = set & ~automask;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      seen_low_r <= '1;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (capture) begin
+          if (last_r) begin
+            count_r[c] <= '0;
+          end else if (i_edges[c] && count_r[c] != COUNT_MAX) begin
+            count_r[c] <= count_r[c] + COUNT_W'(1);
+          end
+        end
+      end
+      seen_low_r <= ((capture && last_r) ? '0 : seen_low_r) | ~i_filtered;
+    end
+  end
+
+  // sticky mask bits
+  lia_tmr_reg #(
+      .WIDTH(NUM_CHANNELS),
+      .RESET_VALUE('0)
+  ) u_automask (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(1'b1),
+      .i_d((automask & ~i_clear) | set),
+      .o_q(automask),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // corrections of status bits are not configuration upsets
+      .o_mismatch()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign o_automask = automask;
+
+  // count of newly set bits, one adder level per cycle
+  logic [NUM_GROUPS-1:0][4:0] group_count_r;
+  logic [NUM_SLICES-1:0][6:0] slice_count_r;
+  logic [9:0] total_count_r;
+  logic [9:0] total_count;
+
+  always_comb begin
+    total_count = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      total_count = total_count + 10'(slice_count_r[s]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_count_r <= '0;
+      slice_count_r <= '0;
+      total_count_r <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        group_count_r[g] <= 5'($countones(newly[g*GROUP_CHANNELS+:GROUP_CHANNELS]));
+      end
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        slice_count_r[s] <= 7'(group_count_r[s*NUM_LAYERS+0]) + 7'(group_count_r[s*NUM_LAYERS+1])
+            + 7'(group_count_r[s*NUM_LAYERS+2]) + 7'(group_count_r[s*NUM_LAYERS+3])
+            + 7'(group_count_r[s*NUM_LAYERS+4]) + 7'(group_count_r[s*NUM_LAYERS+5]);
+      end
+      total_count_r <= total_count;
+    end
+  end
+
+  assign o_newly_masked = total_count_r;
+
+`ifndef SYNTHESIS
+  a_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (($past(
+      automask
+  ) & ~automask & ~$past(
+      i_clear
+  )) == '0));
+
+  a_set_in_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !capture |-> (set == '0));
+`endif
+
+endmodule

@@ -1,0 +1,204 @@
+module lia_match_copy
+  import lia_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic       [   PHASE_W-1:0] i_phase,
+    input  logic       [ BX_FREE_W-1:0] i_bx_free,
+    input  logic       [ LATENCY_W-1:0] i_latency,
+    input  logic       [  WINDOW_W-1:0] i_window,
+    input  logic       [PRE_BINS_W-1:0] i_pre_bins,
+    input  dump_mode_e                  i_dump_mode,
+    input  logic                        i_notice_data,
+    output logic       [  WINDOW_W-1:0] o_window,
+    output logic       [PRE_BINS_W-1:0] o_pre_bins,
+    output dump_mode_e                  o_dump_mode,
+    output logic       [  BIN_ADDR_W:0] o_write_ptr,
+    output logic                        o_first_lap,
+    output logic                        o_copy,
+    output logic       [BIN_ADDR_W-1:0] o_copy_slot,
+    output logic       [ BX_FREE_W-1:0] o_bin,
+    output logic                        o_bin_valid
+);
+
+  localparam logic [PHASE_W-1:0] LOAD_PHASE = 3'd3;
+  localparam logic [PHASE_W-1:0] DECIDE_PHASE = 3'd4;
+  localparam int LEFT_W = $clog2(MAX_WINDOW);
+  localparam int REACH_W = LATENCY_W + 2;
+  localparam int AGE_W = BX_FREE_W;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
+  localparam logic [AGE_W-1:0] FIRST_LAP_END = AGE_W'(RING_DEPTH + 2);
+  localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
+  localparam logic [WINDOW_W-1:0] WINDOW_LIMIT = WINDOW_W'(MAX_WINDOW);
+
+  typedef struct packed {
+    logic [LATENCY_W-1:0]  latency;
+    logic [WINDOW_W-1:0]   window;
+    logic [PRE_BINS_W-1:0] pre_bins;
+    dump_mode_e            dump_mode;
+  } engine_t;
+
+  localparam engine_t ENGINE_RESET = '{
+      latency: CFG_DEFAULT.l1a_latency,
+      window: CFG_DEFAULT.window,
+      pre_bins: CFG_DEFAULT.pre_bins,
+      dump_mode: CFG_DEFAULT.dump_mode
+  };
+
+  engine_t engine_nxt;
+  engine_t engine_q;
+  logic engine_load;
+
+  logic [LEFT_W-1:0] left_nxt;
+  logic [LEFT_W-1:0] left_q;
+  logic window_open;
+  logic decide;
+  logic copy_nxt;
+
+  logic [BIN_ADDR_W:0] write_ptr_nxt;
+  logic [BIN_ADDR_W:0] write_ptr_q;
+
+  logic [REACH_W-1:0] reach;
+  logic [AGE_W-1:0] age_r;
+
+  // corrections of readout pointers are not configuration upsets and are not counted
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic engine_upset;
+  logic left_upset;
+  logic write_ptr_upset;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // window and pre-bins as they act
+  always_comb begin
+    engine_nxt.latency   = i_latency;
+    engine_nxt.dump_mode = i_dump_mode;
+    if (i_window == '0) begin
+      engine_nxt.window = WINDOW_W'(1'b1);
+    end else if (i_window > WINDOW_LIMIT) begin
+      engine_nxt.window = WINDOW_LIMIT;
+    end else begin
+      engine_nxt.window = i_window;
+    end
+    if (WINDOW_W'(i_pre_bins) >= engine_nxt.window) begin
+      engine_nxt.pre_bins = PRE_BINS_W'(engine_nxt.window - WINDOW_W'(1'b1));
+    end else begin
+      engine_nxt.pre_bins = i_pre_bins;
+    end
+  end
+
+  // settings reload only between windows
+  assign window_open = (left_q != '0);
+  assign engine_load = (i_phase == LOAD_PHASE) && !window_open;
+
+  lia_tmr_reg #(
+      .WIDTH($bits(engine_t)),
+      .RESET_VALUE(ENGINE_RESET)
+  ) u_engine (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(engine_load),
+      .i_d(engine_nxt),
+      .o_q(engine_q),
+      .o_mismatch(engine_upset)
+  );
+
+  // copy decision
+  // A new window always ends after every open one because all open windows share its length, so the
+  // bins left to copy are simply the new window minus the bin copied now.
+  assign decide   = (i_phase == DECIDE_PHASE);
+  assign copy_nxt = i_notice_data || window_open;
+
+  always_comb begin
+    if (i_notice_data) begin
+      left_nxt = LEFT_W'(engine_q.window - WINDOW_W'(1'b1));
+    end else if (window_open) begin
+      left_nxt = left_q - LEFT_W'(1'b1);
+    end else begin
+      left_nxt = '0;
+    end
+  end
+
+  lia_tmr_reg #(
+      .WIDTH(LEFT_W),
+      .RESET_VALUE('0)
+  ) u_left (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(decide),
+      .i_d(left_nxt),
+      .o_q(left_q),
+      .o_mismatch(left_upset)
+  );
+
+  // bin slot pointer, one lap bit above the slot
+  assign write_ptr_nxt = write_ptr_q + (BIN_ADDR_W + 1)'(1'b1);
+
+  lia_tmr_reg #(
+      .WIDTH(BIN_ADDR_W + 1),
+      .RESET_VALUE('0)
+  ) u_write_ptr (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(decide && copy_nxt),
+      .i_d(write_ptr_nxt),
+      .o_q(write_ptr_q),
+      .o_mismatch(write_ptr_upset)
+  );
+
+  // bx since reset, saturating
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_r <= '0;
+    end else if (i_phase == LAST_PHASE && age_r != AGE_MAX) begin
+      age_r <= age_r + AGE_W'(1'b1);
+    end
+  end
+
+  // bin read this BX, held until the next decision
+  assign reach = REACH_W'(engine_q.latency) + REACH_W'(engine_q.pre_bins) + REACH_W'(1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_copy <= 1'b0;
+      o_copy_slot <= '0;
+      o_bin <= '0;
+      o_bin_valid <= 1'b0;
+    end else if (decide) begin
+      o_copy <= copy_nxt;
+      o_copy_slot <= write_ptr_q[BIN_ADDR_W-1:0];
+      o_bin <= i_bx_free - BX_FREE_W'(reach);
+      o_bin_valid <= (REACH_W'(age_r) >= reach);
+    end
+  end
+
+  assign o_window = engine_q.window;
+  assign o_pre_bins = engine_q.pre_bins;
+  assign o_dump_mode = engine_q.dump_mode;
+  assign o_write_ptr = write_ptr_q;
+  assign o_first_lap = (age_r < FIRST_LAP_END);
+
+`ifndef SYNTHESIS
+  a_notice_at_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_notice_data |-> decide);
+
+  a_left_below_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      window_open |-> WINDOW_W'(left_q) < engine_q.window);
+
+  a_engine_held_while_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      window_open
+  ) |-> $stable(
+      engine_q
+  ));
+
+  a_engine_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> engine_q.window >= WINDOW_W'(1'b1) && engine_q.window <= WINDOW_LIMIT &&
+      WINDOW_W'(engine_q.pre_bins) < engine_q.window);
+`endif
+
+endmodule

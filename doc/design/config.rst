@@ -1,0 +1,79 @@
+Configuration and monitoring
+============================
+
+``lia_cfg`` holds the register map behind the JTAG TAP. The TAP issues one register access at a time, so
+the unit spends its pipeline registers on timing rather than throughput. The addresses and fields are in
+``lia_reg_pkg``, and ``sw/lia_alct_regs.h`` carries the same names and values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``lia_tap``
+     - Pin synchronizers, TCK edge detection in ``i_clk``, the 16-state controller, instruction and data
+       shift registers, the address register and the bus requests
+   * - ``lia_cfg_hold``, ``lia_cfg_regs``
+     - Holding register for writes, triplicated configuration and upset detection
+   * - ``lia_cfg_counters``, ``lia_cfg_read``
+     - Saturating counters, two-stage read multiplexer
+   * - ``lia_spy``
+     - Raw-hit spy and its 64 by ``NUM_SLICES*24`` RAM
+
+TAP
+---
+
+TCK, TMS, TDI and TRST_N pass one ``lia_sync``, so all four are seen with the same delay. A rising TCK edge
+is a cycle in which the synchronized TCK is high and was low the cycle before. The controller state, the
+shift registers and the shift count change on rising edges. Update-IR, Update-DR and TDO act on falling
+edges. A saturating count of the bits shifted since Capture decides whether an update commits, and a
+Capture-IR or Capture-DR clears it.
+
+A READ or READ_INC request leaves the TAP on the rising edge that enters Capture-DR, and the word is loaded
+into the shift register on the next rising edge, at least 16 cycles later. The slowest read (a spy word
+requested just after the read phases) is held in the TAP 14 cycles after the first edge. An assertion checks
+that the word has arrived before the capture edge. Capture-DR of ADDRESS loads the current address and
+Capture-DR of WRITE loads zero.
+
+Writes and commands
+-------------------
+
+A committed Update-DR of WRITE sends one write request, which waits in ``lia_cfg_hold``. It is applied in
+phase 7, so that a triplicated register shows the new value from the start of phase 0. In that cycle the
+addressed ``lia_tmr_reg`` loads all three copies, a counter write clears the counter, and a write to
+COMMAND or AUTOMASK is registered into a one-cycle pulse that is high in phase 0 (``o_cmd``, the upset flag
+clear and ``o_automask_clear``).
+
+Triplication and counters
+-------------------------
+
+Each RW register word is one ``lia_tmr_reg`` that stores only the defined fields, so the unused bits read
+zero without flops. The hot mask and injector pattern are one instance per 32-bit word and the phase delays
+one per 24-bit word. An instance that is not loaded in a cycle and reports a mismatch has been corrected in
+that cycle. These flags are registered, ORed and registered again, so the upset flag sets three cycles after
+the correction and CNT_UPSET counts it one cycle later. A correction in the cycle of a flag clear keeps
+the flag set.
+
+The counter event inputs are registered at the boundary of ``lia_cfg_counters``. Every counter adds its
+increment in a 33-bit sum and holds all ones on a carry, and a clear wins over the increment.
+
+Reads
+-----
+
+The first read stage decodes the address and selects one word in each area (control registers, phase
+delays, hot mask, injector pattern, automatic mask, counters), the second stage selects the area. Control
+registers are assembled from the voted ``cfg_t``, so a read returns the value in effect. A SPY_DATA read is
+forwarded to ``lia_spy``, and its answer replaces the second stage.
+
+Spy
+---
+
+The spy decides in phase 5 of BX m+1 whether BX m is stored, from ``i_bx_rec`` (which then describes BX m)
+and its trigger state. The four rows are written in the following four cycles, each row holding 24 bits of
+every slice in the order of the hit ring. The arm pulse comes in phase 0 of BX k and the first BX stored is
+k. A NEXT_LCT trigger is taken from ``i_lct`` in phase 0, which includes the word on ``o_lct`` in BX k. A BX
+m with m - t above ``spy_post`` (counted modulo 1024) is not stored and the spy becomes done at once.
+Otherwise the spy becomes done when the last row of BX t + ``spy_post`` has been written. A 32-bit word
+spans two rows, so a word read needs two RAM reads. The RAM port is registered. Reads reach the RAM only in
+phases 3 to 6 and writes in phases 7, 0, 1 and 2, so the two never meet on the single port.

@@ -59,7 +59,6 @@ package lia_pkg;
   localparam logic [3:0] MARKER_HEADER2 = 4'hC;
   localparam logic [3:0] MARKER_FRAME = 4'hD;
   localparam logic [3:0] MARKER_TRAILER = 4'hE;
-  localparam logic [3:0] MARKER_LCT_MAP = 4'h9;
 
   typedef enum logic [1:0] {
     INJECT_OFF       = 2'd0,

@@ -349,7 +349,7 @@ Event format
      - ``{4'hA, 4'h0, l1a_number[23:0]}``
      - 
    * - H1
-     - ``{4'hB, chamber_id[11:0], bxn[11:0]}``
+     - ``{4'hB, 4'h0, chamber_id[11:0], bxn[11:0]}``
      - ``bxn(l)`` of the L1A's BX
    * - H2
      - ``{4'hC, dump_mode[1:0], pre_bins[4:0], window[5:0], 11'h0, upset, bx0_error, lost, overflow}``

@@ -1,0 +1,33 @@
+# ASAP7 time unit is the picosecond
+set clock_period 3125
+set input_max [expr {0.30 * $clock_period}]
+set input_min 20
+set output_max [expr {0.30 * $clock_period}]
+set output_min 20
+
+create_clock -name core_clk -period $clock_period [get_ports i_clk]
+set_clock_uncertainty 50 [get_clocks core_clk]
+
+set data_inputs [remove_from_collection [all_inputs] [get_ports {i_clk i_rst_n}]]
+
+# The wire, strobe and JTAG inputs are asynchronous and each enters a two-flop
+# synchronizer, so only the path to the first flop is timed. It gets the same
+# budget as a synchronous input, which keeps the pin-to-flop wire short and
+# leaves the flop most of the cycle to resolve.
+set_input_delay -max $input_max -clock core_clk $data_inputs
+set_input_delay -min $input_min -clock core_clk $data_inputs
+set_output_delay -max $output_max -clock core_clk [all_outputs]
+set_output_delay -min $output_min -clock core_clk [all_outputs]
+
+# The reset is timed like a data input once it is buffered in layout. Before
+# placement its fanout of every flop is one unbuffered net, so synthesis times
+# data pins only.
+if {[info exists ::env(LIA_UNBUFFERED_RESET)] && $::env(LIA_UNBUFFERED_RESET)} {
+  set_false_path -from [get_ports i_rst_n]
+} else {
+  set_input_delay -max $input_max -clock core_clk [get_ports i_rst_n]
+  set_input_delay -min $input_min -clock core_clk [get_ports i_rst_n]
+}
+
+set_load 2.0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -9,3 +9,7 @@ ELAB := gatesyn lint --rules chip --no-latches
 SYNTH := gatesyn
 LAYOUT := laypnr
 EQUIV := eqcheck
+
+SYNTH_SCRIPT := tools/synth.tcl
+synth_run = LIA_ROOT=$(CURDIR) LIA_OUT=$(1) LIA_NUM_SLICES=$(2) LIA_THREADS=$(JOBS) \
+	TMPDIR=/tmp gatesyn $(SYNTH_SCRIPT)

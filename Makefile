@@ -44,3 +44,10 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# full-size synthesis and timing at the slow corner
+.PHONY: synth
+synth:
+	mkdir -p $(BUILD)/synth
+	$(call synth_run,$(abspath $(BUILD))/synth,7) > $(BUILD)/synth.log 2>&1 || { tail -40 $(BUILD)/synth.log; exit 1; }
+	@cat $(BUILD)/synth/results.txt

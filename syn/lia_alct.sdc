@@ -8,7 +8,8 @@ set output_min 20
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 set_clock_uncertainty 50 [get_clocks core_clk]
 
-set data_inputs [remove_from_collection [all_inputs] [get_ports {i_clk i_rst_n}]]
+set data_inputs [get_ports {i_wire* i_bx0 i_bc_reset i_l1a i_resync i_test_pulse i_tck i_tms i_tdi
+  i_trst_n i_daq_ready}]
 
 # The wire, strobe and JTAG inputs are asynchronous and each enters a two-flop
 # synchronizer, so only the path to the first flop is timed. It gets the same

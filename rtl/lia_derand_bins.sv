@@ -291,7 +291,7 @@ module lia_derand_bins
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_read |-> read_window);
 
   a_hit_phases_disjoint :
-  assert property (@(posedge i_clk) !(write_window && read_window));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_window && read_window));
 
   a_lct_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lct_write && lct_read));

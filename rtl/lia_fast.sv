@@ -306,8 +306,10 @@ module lia_fast
   a_phase_wraps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase == PHASE_W'(PHASES - 1)) |=> (phase == '0));
 
+  // the sampled reset keeps the check off the cycle in which reset is released
   a_phase_steps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase != PHASE_W'(PHASES - 1)) |=> (phase == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && (phase != PHASE_W'(PHASES - 1))
+      |=> (phase == $past(
       phase
   ) + PHASE_W'(1)));
 

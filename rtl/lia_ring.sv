@@ -176,7 +176,7 @@ module lia_ring
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_en && !hit_we |-> read_window);
 
   a_hit_phases_disjoint :
-  assert property (@(posedge i_clk) !(write_window && read_window));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_window && read_window));
 
   a_lct_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -141,7 +141,7 @@ module lia_match
 
 `ifndef SYNTHESIS
   a_busy_low_in_reset :
-  assert property (@(posedge i_clk) $past(!i_rst_n) |-> !o_busy && !o_desc_valid);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_busy && !o_desc_valid);
 
   a_copy_only_with_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) copy |-> o_pending != '0);

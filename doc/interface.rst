@@ -117,7 +117,7 @@ in every slice ``s`` whose bit is set in ``inject_slices``. With key wire group 
 layer ``L`` is hit at wire group ``k + off(L)`` where this lies inside the chamber. The offsets are -2, -1,
 0, 0, +1, +2 on layers 0 to 5 for the collision track and 0 on every layer for the accelerator track. The
 pattern mode injects the ``INJECT_PATTERN`` registers. A write of COMMAND bit 0 that takes effect in BX
-``k`` fires for BX ``k + 1 + inject_delay``. A test pulse dated to BX ``t`` fires for BX
+``k`` fires for BX ``k + 1 + inject_delay``, and is dropped when the mode is off. A test pulse dated to BX ``t`` fires for BX
 ``t + 1 + inject_delay`` when ``inject_on_test_pulse`` is set. A fire that arrives while an earlier one is
 still waiting replaces it. Nothing fires while the mode is off.
 
@@ -147,7 +147,7 @@ every boundary.
   BX ``(j + 1) HW``.
 
 A channel that becomes hot or stuck is therefore masked within ``automask_window`` BX of its onset.
-Detection runs only while ``automask_enable`` is set. The bits are sticky status and are cleared by writing
+Counting goes on while ``automask_enable`` is clear, but no bit is set then. The bits are sticky status and are cleared by writing
 1 to them in the AUTOMASK registers. A bit that detection sets in the cycle of the clear stays set.
 
 Pattern finder
@@ -254,6 +254,9 @@ An absent LCT is all zero. ``lct1`` is valid only when ``lct0`` is.
 Latency
 -------
 
+Note that a key is validated on the counts of BX ``n + d``, so a track whose hits all arrive in BX ``n``
+is found only when the stretch is longer than the drift delay.
+
 The LCTs pre-triggered in BX ``n`` are on ``o_lct`` throughout BX ``n + d + 4``, that is in cycles
 ``8 (n + d + 4)`` to ``8 (n + d + 4) + 7``, for every drift delay and at every occupancy. ``o_lct`` is zero
 in a BX with no LCT. There is no dead time and no busy in the trigger path.
@@ -268,7 +271,8 @@ samples. At ``Wmin`` of them the strobe is accepted at that sample ``a`` and act
 acceptance the filter returns to idle only when the input has been low for ``Wmin`` consecutive samples,
 so a bounce shorter than that does not act again. A pulse that stays high for more than ``Wmax``
 consecutive samples is too wide. It is counted once and has still acted once. Nominal strobes of four
-samples on consecutive BX act twice.
+samples on consecutive BX act twice. With a minimum width of three or less two strobes of one kind can
+be accepted in one BX. They act once, as a single strobe of that BX, and each is counted as accepted.
 
 .. list-table:: Strobe actions
    :header-rows: 1
@@ -296,8 +300,8 @@ L1A after reset or resync has the number ``l1a_offset``.
 With ``auto_resync`` set, a mismatching BX0 in BX ``m`` realigns the counter (``bxn(m) = bxn_offset``)
 when the previous BX0 came exactly ``orbit_length`` BX earlier and also mismatched. Any other mismatching
 BX0 only becomes the candidate for the next one. A matching BX0, a BC reset or a resync clears the
-candidate. A single stray BX0 therefore changes no BXN, and a real slip is corrected one orbit later. Both
-BX0s of a realignment are counted as errors.
+candidate, and so does clearing ``auto_resync``. A single stray BX0 therefore changes no BXN, and a real
+slip is corrected one orbit later. Both BX0s of a realignment are counted as errors.
 
 Readout
 -------
@@ -324,9 +328,9 @@ every event keeps the values it was copied with.
 Events and the derandomizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every L1A becomes exactly one event in order, unless it is lost. When the L1A arrives while eight events
-with data are pending it becomes an empty event with the overflow flag. When 32 events are pending it is
-lost: it makes no event, is counted, and sets the lost flag of the next event. An event is pending from
+Every L1A becomes exactly one event in order, unless it is lost. When 32 events are pending it is
+lost: it makes no event, is counted, and sets the lost flag of the next event. Otherwise, when eight
+events with data are pending, it becomes an empty event with the overflow flag. An event is pending from
 the L1A until the last word of its trailer is accepted. An event whose last word is accepted in the cycle
 in which an L1A reaches the readout still counts as pending for that L1A.
 
@@ -350,7 +354,7 @@ Event format
      - 
    * - H1
      - ``{4'hB, 4'h0, chamber_id[11:0], bxn[11:0]}``
-     - ``bxn(l)`` of the L1A's BX
+     - ``bxn(l)`` of the L1A's BX, and the chamber ID in effect when H1 is sent
    * - H2
      - ``{4'hC, dump_mode[1:0], pre_bins[4:0], window[5:0], 11'h0, upset, bx0_error, lost, overflow}``
      - the values the event uses
@@ -459,6 +463,8 @@ with other devices in BYPASS, and a reset by five TCK with TMS high in the middl
 Update-DR, commits nothing. ``i_trst_n`` low or five TCK with TMS high reset the TAP alone (Test-Logic-Reset,
 instruction IDCODE). Configuration, counters and the data path keep running.
 
+Capture-DR of ADDRESS loads the current address and Capture-DR of WRITE and WRITE_INC loads zero.
+
 A register write takes effect at the next BX boundary. It waits in a holding register and is applied to
 all three copies at the start of phase 0. A read returns the value in effect. Writes come at most once per
 32 TCK periods, so one holding register suffices.
@@ -469,7 +475,8 @@ Triplication
 Every configuration bit is stored three times and the logic uses the majority. In every cycle without a
 write, each copy that differs from the majority is rewritten with it. Each cycle with such a correction
 increments CNT_UPSET once and sets the sticky upset flag. A write and a correction in one cycle give the
-written value and count nothing. The phase counter, the BX, ring and L1A counters, the event pointers and
+written value and count nothing. A correction in the cycle in which the upset flag is cleared leaves it
+set. The phase counter, the BX, ring and L1A counters, the event pointers and
 counts, and the automatic mask bits are triplicated in the same way without counting, so a single upset
 in them is corrected in the next cycle.
 
@@ -605,7 +612,9 @@ Raw-hit spy
 While armed, the spy stores ``E(m)`` of every BX in slot ``m mod 16``. The trigger BX ``t`` depends on
 ``spy_trigger``: 0 is the BX in which the arm takes effect, 1 is the pre-trigger BX of the first LCT word
 with a valid ``lct0`` after arming, 2 is the first BX with ``bxn(m) == spy_bxn``, and 3 never triggers.
-Storing stops once BX ``t + spy_post`` has been stored, or at once if it already was. The spy is then done
+The first BX stored is the one in which the arm takes effect, and an LCT word on ``o_lct`` in that BX
+counts as after arming. Storing stops once BX ``t + spy_post`` has been stored, or at once if it already
+was. The spy is then done
 and no longer armed, and SPY_STATUS gives the slot of ``t``. With the default ``spy_post`` of 4 and drift
 delays up to 9 the capture holds the pre-trigger BX of the triggering LCT. SPY_DATA is meaningful only
 while the spy is not armed.
@@ -615,8 +624,9 @@ Resets
 
 ``i_rst_n`` resets all control state, loads the reset values of the register map and resets the TAP. The
 RAM contents are not reset and are never read before being written. While ``i_rst_n`` is low no port
-accepts a transfer: the strobes and TAP pins are held inactive, ``o_daq_valid``, ``o_busy`` and
-``o_tdo_en`` are low and ``o_lct`` is zero. A strobe, a wire edge or a TCK edge sampled in cycle 0 is
+accepts a transfer: the strobes and TAP pins are held inactive and ``o_daq_valid`` is low. From the
+first clock edge with ``i_rst_n`` low, ``o_busy`` and ``o_tdo_en`` are also low and ``o_lct`` is zero.
+Before that edge they hold whatever the flops powered up with. A strobe, a wire edge or a TCK edge sampled in cycle 0 is
 accepted as usual.
 
 A TAP reset, by ``i_trst_n`` or by five TCK with TMS high, resets the TAP controller, its instruction and

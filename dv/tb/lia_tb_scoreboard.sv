@@ -1,0 +1,417 @@
+module lia_tb_scoreboard
+  import lia_ref_pkg::*;
+#(
+    parameter  int NUM_SLICES   = 7,
+    localparam int NUM_CHANNELS = 96 * NUM_SLICES
+) (
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input int                      i_cycle,
+    input logic [NUM_CHANNELS-1:0] i_wire,
+    input logic                    i_bx0,
+    input logic                    i_bc_reset,
+    input logic                    i_l1a,
+    input logic                    i_resync,
+    input logic                    i_test_pulse,
+    input logic [            31:0] i_lct,
+    input logic                    i_bx_strobe,
+    input logic                    i_busy,
+    input logic                    i_tdo_en
+);
+
+  localparam int MAX_CHANNELS = 672;
+  localparam int READOUT_LAG = 24;
+  localparam int GUARD_BEFORE = 18;
+  localparam int GUARD_AFTER = 22;
+  localparam int MAX_REPORTS = 30;
+
+  typedef struct {
+    int addr;
+    bit [31:0] data;
+  } write_t;
+
+  typedef lia_pkg::lct_t lct_t;
+
+  // models
+  lia_ref_cfg cfg;
+  lia_ref_regs regs;
+  lia_ref_fast fast;
+  lia_ref_trigger trigger;
+  lia_ref_readout readout;
+
+  // configuration writes by BX of effect, configuration in effect per BX
+  write_t scheduled[int][$];
+  lia_ref_cfg cfg_at[int];
+  int apply_latency = 4;
+
+  // observed and expected trigger words
+  bit [31:0] lct_seen[int];
+  bit [31:0] lct_by_pretrig[int];
+  int lct_waiting[$];
+  int guard_from = -1;
+  int guard_to = -1;
+  lia_ref_bx_t records[int];
+
+  // readout
+  int readout_next = 0;
+  bit [31:0] dut_events[$][$];
+  int events_compared = 0;
+  int event_words_compared = 0;
+  int upset_corrections = 0;
+  int upset_changes[$];
+
+  // counter baselines at the last clear
+  int counter_base[int];
+
+  // check tallies
+  int errors = 0;
+  int lct_compared = 0;
+  int lct_nonzero = 0;
+  int lct_skipped = 0;
+  int latency_checked = 0;
+  int masked_checked = 0;
+  int event_order_checked = 0;
+  int reset_cycles_seen = 0;
+
+  initial begin
+    cfg = new(NUM_SLICES);
+    regs = new(cfg);
+    fast = new(cfg);
+    trigger = new(cfg);
+    readout = new(NUM_SLICES);
+    restart();
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR [cycle %0d] %s", i_cycle, message);
+  endfunction
+
+  function automatic lia_ref_cfg snapshot();
+    lia_ref_cfg copy = new(NUM_SLICES);
+    copy.copy_from(cfg);
+    return copy;
+  endfunction
+
+  // state after i_rst_n: configuration defaults, models from cycle 0
+  function automatic void restart();
+    regs.reset();
+    fast.reset();
+    trigger.reset();
+    readout.reset();
+    scheduled.delete();
+    cfg_at.delete();
+    lct_seen.delete();
+    lct_by_pretrig.delete();
+    lct_waiting.delete();
+    records.delete();
+    readout_next = 0;
+    dut_events.delete();
+    events_compared = 0;
+    upset_changes.delete();
+    guard_from = -1;
+    guard_to   = -1;
+    counter_base.delete();
+  endfunction
+
+  function automatic lia_ref_cfg cfg_of(int bx);
+    for (int b = bx; b >= 0; b--) if (cfg_at.exists(b)) return cfg_at[b];
+    return cfg;
+  endfunction
+
+  function automatic bit affects_trigger(int addr);
+    if (addr >= regs.ADDR_INPUT_CTRL && addr <= regs.ADDR_ACCEL_ENVELOPE) return 1;
+    if (addr >= regs.ADDR_PHASE_DELAY && addr < regs.ADDR_CNT_PRETRIG) return 1;
+    return 0;
+  endfunction
+
+  // a committed TAP write at cycle, effective at the first BX boundary apply_latency cycles later
+  function automatic void tap_write(int addr, bit [31:0] data, int at_cycle);
+    write_t entry;
+    int bx = (at_cycle + apply_latency + 7) / 8;
+    entry.addr = addr;
+    entry.data = data;
+    scheduled[bx].push_back(entry);
+    if (affects_trigger(addr)) begin
+      int from = bx - GUARD_BEFORE;
+      int to = bx + GUARD_AFTER;
+      if (guard_to < from - 1) guard_from = from;
+      if (to > guard_to) guard_to = to;
+    end
+  endfunction
+
+  // modelled value of a counter since reset
+  function automatic int counter_total(int addr);
+    case (addr)
+      regs.ADDR_CNT_PRETRIG: return trigger.pretrig_bx_count;
+      regs.ADDR_CNT_LCT: return trigger.lct_count;
+      regs.ADDR_CNT_L1A: return fast.accepted[lia_pkg::STROBE_L1A];
+      regs.ADDR_CNT_EVENTS_SENT: return readout.count_sent;
+      regs.ADDR_CNT_OVERFLOW: return readout.count_overflow;
+      regs.ADDR_CNT_LOST: return readout.count_lost;
+      regs.ADDR_CNT_BX0_ERROR: return fast.bx0_errors;
+      regs.ADDR_CNT_UPSET: return upset_corrections;
+      regs.ADDR_CNT_AUTOMASKED: return trigger.automasked_count;
+      default: ;
+    endcase
+    if (addr >= regs.ADDR_CNT_TOO_WIDE) return fast.too_wide[addr-regs.ADDR_CNT_TOO_WIDE];
+    return fast.glitch[addr-regs.ADDR_CNT_GLITCH];
+  endfunction
+
+  function automatic bit [31:0] counter_expected(int addr);
+    return counter_total(addr) - (counter_base.exists(addr) ? counter_base[addr] : 0);
+  endfunction
+
+  function automatic void apply_write(int bx, write_t entry);
+    int addr = entry.addr;
+    if (regs.rw_mask(addr) != '0) begin
+      regs.write(addr, entry.data);
+    end else if (regs.is_counter(addr)) begin
+      counter_base[addr] = counter_total(addr);
+    end else if (addr >= regs.ADDR_AUTOMASK && addr < regs.ADDR_AUTOMASK + 3 * NUM_SLICES) begin
+      bit [MAX_CHANNELS-1:0] bits = '0;
+      bits[32*(addr-regs.ADDR_AUTOMASK)+:32] = entry.data;
+      trigger.clear_automask(bits);
+    end else if (addr == regs.ADDR_COMMAND) begin
+      if (entry.data[regs.COMMAND_INJECT_FIRE]) trigger.fire_inject(bx);
+      if (entry.data[regs.COMMAND_CLEAR_UPSET]) upset_event(8 * bx, 0);
+    end
+  endfunction
+
+  // upset flag set by a correction or cleared by command, from cycle on
+  function automatic void upset_event(int at_cycle, bit value);
+    upset_changes.push_back(at_cycle);
+    upset_changes.push_back(int'(value));
+    if (value) upset_corrections++;
+  endfunction
+
+  function automatic bit upset_at(int at_cycle);
+    bit value = 0;
+    for (int i = 0; i < upset_changes.size(); i += 2) begin
+      if (upset_changes[i] <= at_cycle) value = upset_changes[i+1] != 0;
+    end
+    return value;
+  endfunction
+
+  // readout model, one BX once its LCT word is known
+  function automatic void step_readout(int bx);
+    bit [MAX_CHANNELS-1:0] hits;
+    bit [MAX_CHANNELS-1:0] raw;
+    bit [31:0] word;
+    lia_ref_cfg in_effect = cfg_of(bx + 1);
+    if (!trigger.get_hits(bx, hits, raw)) begin
+      fail($sformatf("trigger model has no hits for BX %0d", bx));
+      hits = '0;
+    end
+    word = lct_by_pretrig.exists(bx) ? lct_by_pretrig[bx] : '0;
+    readout.cfg = in_effect.cfg;
+    readout.step_bx(bx, hits, word, records[bx], upset_at(8 * bx + 12));
+    if (lct_by_pretrig.exists(bx - 1100)) lct_by_pretrig.delete(bx - 1100);
+  endfunction
+
+  function automatic void compare_lcts();
+    while (lct_waiting.size() > 0) begin
+      int bx = lct_waiting[0];
+      bit [31:0] word;
+      int pretrig;
+      if (!trigger.get_lct(bx, word, pretrig)) break;
+      void'(lct_waiting.pop_front());
+      lct_by_pretrig[pretrig] = word;
+      if (bx >= guard_from && bx <= guard_to) begin
+        lct_skipped++;
+        continue;
+      end
+      lct_compared++;
+      if (word != 0) lct_nonzero++;
+      if (lct_seen[bx] !== word)
+        fail($sformatf("o_lct in BX %0d: expected %08x, seen %08x", bx, word, lct_seen[bx]));
+      check_latency(bx);
+      lct_seen.delete(bx - 64);
+    end
+  endfunction
+
+  // fixed latency: each valid LCT carries the BXN of BX (output BX - drift delay - 4)
+  function automatic void check_latency(int bx);
+    int d = int'(cfg_of(bx).cfg.drift_delay);
+    int pretrig = bx - d - 4;
+    lct_t lcts[2];
+    lcts[0] = lct_seen[bx][15:0];
+    lcts[1] = lct_seen[bx][31:16];
+    if (pretrig < 0 || !records.exists(pretrig)) return;
+    for (int i = 0; i < 2; i++) begin
+      if (!lcts[i].valid) continue;
+      latency_checked++;
+      if (lcts[i].bxn != 5'(records[pretrig].bxn))
+        fail($sformatf(
+             "LCT%0d in BX %0d has BXN %0d, BX %0d had %0d",
+             i,
+             bx,
+             lcts[i].bxn,
+             pretrig,
+             records[pretrig].bxn % 32
+             ));
+    end
+  endfunction
+
+  // one event per L1A in order with its BXN; no masked channel in any frame
+  function automatic void check_event_invariants(int index, bit [31:0] words[$]);
+    int l1a_bx;
+    lia_ref_cfg in_effect;
+    int pre_bins;
+    int latency;
+    int position;
+    bit [31:0] map;
+    if (words.size() < 5) begin
+      fail($sformatf("event %0d has %0d words", index, words.size()));
+      return;
+    end
+    if (index >= fast.l1a_bx.size()) begin
+      fail($sformatf("event %0d without an L1A", index));
+      return;
+    end
+    l1a_bx = fast.l1a_bx[index];
+    event_order_checked++;
+    if (words[0] !== {4'hA, 4'h0, 24'(records[l1a_bx].l1a_number)})
+      fail($sformatf(
+           "event %0d H0 %08x, L1A of BX %0d has number %0d",
+           index,
+           words[0],
+           l1a_bx,
+           records[l1a_bx].l1a_number
+           ));
+    if (words[1][11:0] !== 12'(records[l1a_bx].bxn))
+      fail($sformatf(
+           "event %0d H1 %08x, L1A BX %0d has BXN %0d", index, words[1], l1a_bx, records[l1a_bx].bxn
+           ));
+    if (words[2][0]) return;
+
+    // frames of a data event
+    pre_bins = int'(words[2][21:17]);
+    in_effect = cfg_of(l1a_bx + 1);
+    latency = int'(in_effect.cfg.l1a_latency);
+    map = words[3];
+    position = 4 + $countones(map);
+    while (position < words.size() - 2) begin
+      bit [31:0] frame = words[position];
+      int bin_bx;
+      lia_ref_cfg bin_cfg;
+      position++;
+      if (frame[31:28] != 4'hD) break;
+      bin_bx  = l1a_bx - latency - pre_bins + int'(frame[20:16]);
+      bin_cfg = cfg_of(bin_bx + 1);
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (!frame[s]) continue;
+        for (int k = 0; k < 3; k++) begin
+          bit [31:0] data = words[position];
+          for (int b = 0; b < 32; b++) begin
+            int channel = 96 * s + 32 * k + b;
+            if (!data[b]) continue;
+            masked_checked++;
+            if (bin_cfg.cfg.mask_all || bin_cfg.hot_mask[channel])
+              fail($sformatf(
+                   "event %0d bin BX %0d has a hit on masked channel %0d", index, bin_bx, channel));
+          end
+          position++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void compare_events();
+    while (events_compared < dut_events.size() && events_compared < readout.events.size()) begin
+      bit [31:0] expected[$] = readout.events[events_compared];
+      bit [31:0] seen[$] = dut_events[events_compared];
+      if (expected.size() == 0) break;
+      for (int i = 0; i < expected.size() || i < seen.size(); i++) begin
+        if (i >= seen.size() || i >= expected.size() || seen[i] !== expected[i]) begin
+          fail($sformatf(
+               "event %0d word %0d: expected %08x, seen %08x",
+               events_compared,
+               i,
+               (i < expected.size()) ? expected[i] : 32'hx,
+               (i < seen.size()) ? seen[i] : 32'hx
+               ));
+          break;
+        end
+        event_words_compared++;
+      end
+      events_compared++;
+    end
+  endfunction
+
+  // an event received by the link sink in cycle
+  function automatic void event_received(bit [31:0] words[$], int at_cycle);
+    dut_events.push_back(words);
+    readout.event_done(at_cycle);
+    check_event_invariants(dut_events.size() - 1, words);
+  endfunction
+
+  always @(posedge i_clk) begin
+    automatic int t = i_cycle;
+    automatic bit [MAX_CHANNELS-1:0] pins;
+    if (!i_rst_n) begin
+      reset_cycles_seen++;
+      if (reset_cycles_seen > 1) begin
+        if (i_lct !== '0) fail("o_lct not zero in reset");
+        if (i_busy !== 1'b0) fail("o_busy high in reset");
+        if (i_tdo_en !== 1'b0) fail("o_tdo_en high in reset");
+        if (i_bx_strobe !== 1'b1) fail("o_bx_strobe low in reset");
+      end
+      if (reset_cycles_seen == 1) restart();
+    end else begin
+      automatic int bx = t / 8;
+      automatic int phase = t % 8;
+      reset_cycles_seen = 0;
+
+      // configuration changes at the BX boundary
+      if (phase == 0) begin
+        if (scheduled.exists(bx)) begin
+          for (int i = 0; i < scheduled[bx].size(); i++) apply_write(bx, scheduled[bx][i]);
+          scheduled.delete(bx);
+          cfg_at[bx] = snapshot();
+        end else if (bx == 0) cfg_at[0] = snapshot();
+      end
+
+      // models
+      fast.step(t, i_bx0, i_bc_reset, i_l1a, i_resync, i_test_pulse);
+      pins = '0;
+      pins[NUM_CHANNELS-1:0] = i_wire;
+      trigger.step(t, pins);
+      if (phase == 7) begin
+        lia_ref_bx_t rec;
+        if (!fast.get_bx(bx, rec)) fail($sformatf("fast model has no record of BX %0d", bx));
+        records[bx] = rec;
+        trigger.set_bx(bx, rec.bxn, rec.test_pulse);
+        if (records.exists(bx - 2048)) records.delete(bx - 2048);
+        while (readout_next <= bx - READOUT_LAG) begin
+          step_readout(readout_next);
+          readout_next++;
+        end
+      end
+
+      // outputs
+      if (i_bx_strobe !== (phase == 0))
+        fail($sformatf("o_bx_strobe %b in phase %0d", i_bx_strobe, phase));
+      if (phase == 0) begin
+        lct_seen[bx] = i_lct;
+        lct_waiting.push_back(bx);
+      end else if (lct_seen.exists(bx) && i_lct !== lct_seen[bx]) begin
+        fail($sformatf("o_lct changed in phase %0d of BX %0d", phase, bx));
+      end
+      compare_lcts();
+      compare_events();
+    end
+  end
+
+  // all expected events seen and compared at the end of a test
+  function automatic void drain_check();
+    int model_events = 0;
+    foreach (readout.events[i]) if (readout.events[i].size() > 0) model_events++;
+    compare_events();
+    if (dut_events.size() != model_events)
+      fail($sformatf("%0d events received, model expects %0d", dut_events.size(), model_events));
+    if (dut_events.size() != fast.l1a_bx.size() - readout.count_lost)
+      fail($sformatf("%0d events received for %0d L1As", dut_events.size(), fast.l1a_bx.size()));
+  endfunction
+
+endmodule

@@ -1,0 +1,1198 @@
+// helpers
+task automatic wait_bx(int count);
+  repeat (8 * count) @(posedge clk);
+endtask
+
+function automatic int current_bx();
+  return (cycle < 0) ? 0 : cycle / 8;
+endfunction
+
+function automatic void check(bit condition, string message);
+  if (!condition) begin
+    test_errors++;
+    $display("ERROR [cycle %0d] %s", cycle, message);
+  end
+endfunction
+
+function automatic int min_width();
+  return u_sb.fast.min_width();
+endfunction
+
+// write, then read back once the write is in effect
+task automatic write_reg(int addr, bit [31:0] data);
+  bit [31:0] expected;
+  bit [31:0] seen;
+  u_jtag.reg_write(addr, data);
+  wait_bx(3);
+  if (!u_sb.regs.known_value(addr, expected)) return;
+  u_jtag.reg_read(addr, seen);
+  check(
+      seen === expected, $sformatf(
+      "%s read %08x after write of %08x, expected %08x", u_sb.regs.name(addr), seen, data, expected
+      ));
+endtask
+
+task automatic read_reg(int addr, output bit [31:0] data);
+  u_jtag.reg_read(addr, data);
+endtask
+
+task automatic expect_reg(int addr, bit [31:0] expected);
+  bit [31:0] data;
+  read_reg(addr, data);
+  check(data === expected, $sformatf(
+        "%s read %08x, expected %08x", u_sb.regs.name(addr), data, expected));
+endtask
+
+task automatic expect_config(int addr);
+  bit [31:0] expected;
+  void'(u_sb.regs.known_value(addr, expected));
+  expect_reg(addr, expected);
+endtask
+
+task automatic expect_counter(int addr);
+  bit [31:0] data;
+  read_reg(addr, data);
+  check(data === u_sb.counter_expected(addr), $sformatf(
+        "%s read %0d, model %0d", u_sb.regs.name(addr), data, u_sb.counter_expected(addr)));
+endtask
+
+task automatic clear_counters();
+  int addrs[$];
+  u_sb.regs.counter_addresses(addrs);
+  foreach (addrs[i]) u_jtag.reg_write(addrs[i], '0);
+  wait_bx(3);
+endtask
+
+task automatic expect_counters();
+  int addrs[$];
+  u_sb.regs.counter_addresses(addrs);
+  foreach (addrs[i]) expect_counter(addrs[i]);
+endtask
+
+function automatic void l1a_at(int bx, int phase = 0);
+  strobes.nominal(STROBE_L1A, bx, phase, min_width());
+endfunction
+
+function automatic void strobe_at(int strobe, int bx, int phase = 0);
+  strobes.nominal(strobe, bx, phase, min_width());
+endfunction
+
+// BXN the model predicts for a later BX when no strobe intervenes
+function automatic int predicted_bxn(int bx);
+  int last = current_bx() - 1;
+  int orbit = int'(u_sb.cfg.cfg.orbit_length);
+  lia_ref_bx_t rec;
+  void'(u_sb.fast.get_bx(last, rec));
+  return (rec.bxn + bx - last) % orbit;
+endfunction
+
+// first BX at least lead BX ahead whose BXN will be target
+function automatic int bx_with_bxn(int target, int lead = 4);
+  int bx = current_bx() + lead;
+  int orbit = int'(u_sb.cfg.cfg.orbit_length);
+  int now = predicted_bxn(bx);
+  return bx + ((target - now) % orbit + orbit) % orbit;
+endfunction
+
+// random tracks and L1As; no L1A while busy is high
+task automatic traffic(int count, int track_percent, int l1a_percent);
+  for (int i = 0; i < count; i++) begin
+    int bx = current_bx();
+    if ($urandom_range(99, 0) < track_percent)
+      void'(chamber.add_track(bx + 4, $urandom_range(chamber.num_keys() - 1, 0)));
+    // random L1As keep two BX from any other, so that no two are accepted in one BX
+    if (!busy && $urandom_range(
+            99, 0
+        ) < l1a_percent && strobes.quiet(
+            STROBE_L1A, 8 * (bx + 1), 8 * (bx + 6)
+        ))
+      l1a_at(bx + 3, $urandom_range(7, 0));
+    wait_bx(1);
+  end
+endtask
+
+task automatic drain(int count = 260);
+  chamber.noise_on = 0;
+  wait_bx(count);
+endtask
+
+task automatic start_reset(int cycles = 12);
+  @(negedge clk);
+  reset_left = cycles;
+  @(posedge clk);
+  wait (rst_n == 1'b1);
+  @(posedge clk);
+endtask
+
+task automatic finish_test(bit need_lcts = 0, bit need_events = 0);
+  string reason = "";
+  int total;
+  u_sb.drain_check();
+  total = test_errors + u_sb.errors + u_jtag.errors + u_sink.errors;
+  $display(
+      "summary %s: lct compared %0d (nonzero %0d, skipped %0d), latency checks %0d, events %0d (%0d words), order checks %0d, masked bits %0d, tdo_en checks %0d, cycles %0d",
+      test_name, u_sb.lct_compared, u_sb.lct_nonzero, u_sb.lct_skipped, u_sb.latency_checked,
+      u_sb.events_compared, u_sb.event_words_compared, u_sb.event_order_checked,
+      u_sb.masked_checked, u_jtag.tdo_en_checks, cycles_run);
+  if (total > 0) reason = $sformatf("%0d errors", total);
+  else if (need_lcts && u_sb.lct_nonzero == 0) reason = "no LCT compared";
+  else if (need_events && u_sb.events_compared == 0) reason = "no event compared";
+  if (reason != "") begin
+    $display("TEST %s FAILED: %s", test_name, reason);
+    $fatal(1, "test failed");
+  end
+  $display("TEST %s PASSED", test_name);
+  $finish;
+endtask
+
+// default traffic with every comparison
+task automatic test_smoke();
+  chamber.noise_on = 1;
+  traffic(400, 15, 6);
+  drain();
+  finish_test(1, 1);
+endtask
+
+task automatic test_fast_consecutive_l1a();
+  chamber.noise_on = 1;
+  traffic(40, 20, 0);
+  for (int burst = 0; burst < 4; burst++) begin
+    int bx = current_bx() + 3;
+    int phase = $urandom_range(7, 0);
+    for (int i = 0; i <= burst + 1; i++) l1a_at(bx + i, phase);
+    traffic(40, 20, 0);
+  end
+  drain();
+  check(u_sb.fast.l1a_count() == 2 + 3 + 4 + 5, $sformatf(
+        "model accepted %0d L1As", u_sb.fast.l1a_count()));
+  expect_counter(u_sb.regs.ADDR_CNT_L1A);
+  finish_test(1, 1);
+endtask
+
+// glitches, stretched, bounced and too-wide pulses on every strobe
+task automatic test_fast_pulse_shapes();
+  int start;
+  traffic(20, 20, 0);
+  for (int wmin = 2; wmin <= 4; wmin += 2) begin
+    if (wmin != 2) write_reg(u_sb.regs.ADDR_FAST_CTRL, 32'h0000_0080 | wmin);
+    for (int strobe = 0; strobe < NUM_STROBES; strobe++) begin
+      for (int width = 1; width < wmin; width++) begin
+        strobes.pulse(strobe, 8 * (current_bx() + 3) + $urandom_range(7, 0), width);
+        traffic(3, 20, 0);
+      end
+      start = 8 * (current_bx() + 3) + $urandom_range(7, 0);
+      strobes.pulse(strobe, start, wmin + 3);
+      traffic(4, 20, 0);
+      start = 8 * (current_bx() + 3) + $urandom_range(7, 0);
+      strobes.bounced(strobe, start, wmin + 1, wmin - 1, 3);
+      traffic(4, 20, 0);
+      start = 8 * (current_bx() + 3) + 7 - (wmin - 1);
+      strobes.bounced(strobe, start, wmin, wmin, wmin);
+      traffic(4, 20, 0);
+      start = 8 * (current_bx() + 3) + $urandom_range(7, 0);
+      strobes.pulse(strobe, start, 19);
+      traffic(6, 20, 0);
+      start = 8 * (current_bx() + 3) + $urandom_range(7, 0);
+      strobes.bounced(strobe, start, 7, 1, 7);
+      traffic(6, 20, 0);
+    end
+  end
+  drain();
+  for (int strobe = 0; strobe < NUM_STROBES; strobe++) begin
+    check(u_sb.fast.glitch[strobe] == 4, $sformatf(
+          "model glitches %0d on strobe %0d", u_sb.fast.glitch[strobe], strobe));
+    expect_counter(u_sb.regs.ADDR_CNT_GLITCH + strobe);
+    expect_counter(u_sb.regs.ADDR_CNT_TOO_WIDE + strobe);
+  end
+  expect_counter(u_sb.regs.ADDR_CNT_L1A);
+  expect_counter(u_sb.regs.ADDR_CNT_BX0_ERROR);
+  finish_test(1, 1);
+endtask
+
+// two L1As accepted in one BX: one notice, the counter advanced for each
+task automatic test_fast_two_l1a_one_bx();
+  chamber.noise_on = 1;
+  traffic(30, 20, 0);
+  for (int i = 0; i < 4; i++) begin
+    strobes.bounced(STROBE_L1A, 8 * (current_bx() + 3), 2, 2, 2);
+    traffic(20, 20, 0);
+  end
+  l1a_at(current_bx() + 3, 3);
+  drain();
+  expect_counter(u_sb.regs.ADDR_CNT_L1A);
+  finish_test(1, 1);
+endtask
+
+// L1A accepted at every sample of the BX, at default, minimum and maximum L+P
+task automatic test_fast_strobe_phases();
+  int settings[3] = '{32'h0208_0078, 32'h0208_0004, 32'h1F20_01E0};
+  chamber.noise_on = 1;
+  foreach (settings[s]) begin
+    if (s > 0) write_reg(u_sb.regs.ADDR_READOUT_CTRL, settings[s]);
+    traffic(40, 25, 0);
+    for (int phase = 0; phase < 8; phase++) begin
+      l1a_at(current_bx() + 3, phase);
+      traffic(7, 25, 0);
+    end
+    traffic((s == 2) ? 520 : 160, 25, 0);
+  end
+  drain();
+  finish_test(1, 1);
+endtask
+
+// BC reset and resync in mid-traffic, also in the BX of an L1A or a BX0
+task automatic test_fast_bc_reset_resync();
+  int bx;
+  chamber.noise_on = 1;
+  write_reg(u_sb.regs.ADDR_L1A_OFFSET, 32'h0000_1234);
+  write_reg(u_sb.regs.ADDR_ORBIT, 32'h0020_0DEC);
+  traffic(60, 20, 8);
+  for (int round = 0; round < 3; round++) begin
+    bx = current_bx() + 3;
+    strobe_at(STROBE_BC_RESET, bx, $urandom_range(7, 0));
+    traffic(30, 20, 8);
+    bx = current_bx() + 3;
+    strobe_at(STROBE_RESYNC, bx, $urandom_range(7, 0));
+    traffic(30, 20, 8);
+    bx = current_bx() + 3;
+    strobe_at(STROBE_RESYNC, bx, 1);
+    l1a_at(bx, 5);
+    traffic(30, 20, 8);
+    bx = current_bx() + 3;
+    strobe_at(STROBE_BC_RESET, bx, 2);
+    strobe_at(STROBE_BX0, bx, 6);
+    l1a_at(bx + 1, 0);
+    traffic(30, 20, 8);
+  end
+  drain();
+  check(u_sb.fast.bx0_errors == 0, "BX0 after BC reset counted as error by the model");
+  expect_counter(u_sb.regs.ADDR_CNT_BX0_ERROR);
+  finish_test(1, 1);
+endtask
+
+// BX0 at the right and at a wrong count, the wrong one while events are read out
+task automatic test_fast_bx0_error();
+  bit [31:0] status;
+  int bx;
+  chamber.noise_on = 1;
+  write_reg(u_sb.regs.ADDR_ORBIT, 32'h0000_00C8);
+  traffic(20, 20, 0);
+  strobe_at(STROBE_BX0, bx_with_bxn(0), 3);
+  traffic(250, 20, 0);
+  check(u_sb.fast.bx0_errors == 0, "model counted a matching BX0");
+  for (int i = 0; i < 5; i++) l1a_at(current_bx() + 3 + 2 * i, i);
+  traffic(11, 30, 0);
+  bx = current_bx() + 2;
+  if (predicted_bxn(bx) == 0) bx++;
+  strobe_at(STROBE_BX0, bx, 4);
+  traffic(2, 30, 0);
+  check(daq_valid === 1'b1 || u_sb.readout.events.size() < 5, "BX0 not placed during readout");
+  traffic(30, 20, 6);
+  drain(200);
+  check(u_sb.fast.bx0_errors == 1, $sformatf("model counted %0d BX0 errors", u_sb.fast.bx0_errors));
+  expect_counter(u_sb.regs.ADDR_CNT_BX0_ERROR);
+  read_reg(u_sb.regs.ADDR_STATUS, status);
+  check(status[7] === 1'b1, $sformatf("STATUS %08x without bx0_error_flag", status));
+  strobe_at(STROBE_RESYNC, current_bx() + 3, 0);
+  wait_bx(6);
+  read_reg(u_sb.regs.ADDR_STATUS, status);
+  check(status[7] === 1'b0, $sformatf("STATUS %08x keeps bx0_error_flag after resync", status));
+  traffic(20, 20, 10);
+  drain(200);
+  finish_test(1, 1);
+endtask
+
+// auto resync: one stray BX0 is counted and changes no BXN
+task automatic test_fast_stray_bx0();
+  chamber.noise_on = 1;
+  write_reg(u_sb.regs.ADDR_ORBIT, 32'h0000_00C8);
+  write_reg(u_sb.regs.ADDR_FAST_CTRL, 32'h0000_0162);
+  for (int orbit = 0; orbit < 4; orbit++) begin
+    strobe_at(STROBE_BX0, bx_with_bxn(0, 30), 2);
+    if (orbit == 1) strobe_at(STROBE_BX0, bx_with_bxn(100, 30), 5);
+    traffic(200, 15, 5);
+  end
+  drain(200);
+  check(u_sb.fast.bx0_errors == 1, $sformatf("model counted %0d BX0 errors", u_sb.fast.bx0_errors));
+  check(u_sb.fast.realignments == 0, "model realigned on a stray BX0");
+  expect_counter(u_sb.regs.ADDR_CNT_BX0_ERROR);
+  finish_test(1, 1);
+endtask
+
+// auto resync: a slip of the BX0 phase is corrected one orbit after it is seen
+task automatic test_fast_slip();
+  int bx;
+  chamber.noise_on = 1;
+  write_reg(u_sb.regs.ADDR_ORBIT, 32'h0000_00C8);
+  write_reg(u_sb.regs.ADDR_FAST_CTRL, 32'h0000_0162);
+  bx = bx_with_bxn(0, 30);
+  for (int orbit = 0; orbit < 5; orbit++) begin
+    int at = bx + 200 * orbit + ((orbit >= 2) ? 7 : 0);
+    strobe_at(STROBE_BX0, at, 1);
+  end
+  for (int i = 0; i < 5; i++) traffic(200, 15, 5);
+  drain(200);
+  check(u_sb.fast.bx0_errors == 2, $sformatf("model counted %0d BX0 errors", u_sb.fast.bx0_errors));
+  check(u_sb.fast.realignments == 1, $sformatf("model realigned %0d times", u_sb.fast.realignments
+        ));
+  expect_counter(u_sb.regs.ADDR_CNT_BX0_ERROR);
+  finish_test(1, 1);
+endtask
+
+// orbit length, BXN offset and L1A offset changed, counters wrapping
+task automatic test_fast_orbit_offsets();
+  chamber.noise_on = 1;
+  write_reg(u_sb.regs.ADDR_ORBIT, 32'h0011_012C);
+  write_reg(u_sb.regs.ADDR_L1A_OFFSET, 32'h00FF_FFFD);
+  strobe_at(STROBE_BC_RESET, current_bx() + 3, 4);
+  strobe_at(STROBE_RESYNC, current_bx() + 3, 4);
+  traffic(340, 15, 6);
+  fork
+    write_reg(u_sb.regs.ADDR_ORBIT, 32'h0005_0096);
+    begin
+      traffic(100, 15, 6);
+      strobe_at(STROBE_BC_RESET, current_bx() + 3, 5);
+    end
+  join
+  traffic(200, 15, 6);
+  write_reg(u_sb.regs.ADDR_L1A_OFFSET, 32'h0000_0042);
+  strobe_at(STROBE_RESYNC, current_bx() + 3, 7);
+  strobe_at(STROBE_BC_RESET, current_bx() + 40, 0);
+  traffic(200, 15, 6);
+  drain();
+  finish_test(1, 1);
+endtask
+
+// strobes during reset are ignored; a strobe high from the first cycle after reset counts
+task automatic test_fast_reset_strobes();
+  traffic(20, 0, 0);
+  strobes.clear();
+  @(negedge clk);
+  reset_left = 16;
+  @(posedge clk);
+  wait (reset_left == 1);
+  @(posedge clk);
+  strobes.pulse(STROBE_L1A, 0, 4);
+  strobes.pulse(STROBE_BX0, 0, 1);
+  strobes.pulse(STROBE_BC_RESET, 0, 1);
+  strobes.pulse(STROBE_RESYNC, 0, 1);
+  strobes.pulse(STROBE_TEST_PULSE, 0, 1);
+  reset_strobes_high = 1;
+  wait (rst_n == 1'b1);
+  reset_strobes_high = 0;
+  traffic(200, 10, 0);
+  for (int strobe = 0; strobe < NUM_STROBES; strobe++)
+    expect_counter(u_sb.regs.ADDR_CNT_GLITCH + strobe);
+  expect_counter(u_sb.regs.ADDR_CNT_L1A);
+  check(u_sb.fast.l1a_count() == 1, "model did not accept the L1A of cycle 0");
+  drain(60);
+  finish_test(0, 1);
+endtask
+
+// TAP: IDCODE, capture, BYPASS and every arc of the state machine
+task automatic test_cfg_idcode_bypass();
+  bit [31:0] idcode;
+  bit [31:0] out;
+  bit [3:0] captured;
+  bit [3:0] codes[] = '{4'hF, 4'h0, 4'h7, 4'hA, 4'hE};
+  u_jtag.read_idcode(idcode);
+  check(idcode === 32'h1A1C_7001, $sformatf("IDCODE %08x", idcode));
+  u_jtag.reset_trst();
+  u_jtag.tms_sequence('{0});
+  u_jtag.scan_dr(32, '0, idcode);
+  check(idcode === 32'h1A1C_7001, $sformatf("IDCODE after i_trst_n %08x", idcode));
+  foreach (codes[i]) begin
+    bit [31:0] pattern = $urandom();
+    u_jtag.half_period = $urandom_range(12, 8);
+    u_jtag.scan_ir(codes[i], captured);
+    check(captured === 4'b0101, $sformatf("Capture-IR gave %b", captured));
+    u_jtag.scan_dr(17, pattern, out, $urandom_range(15, 1));
+    check(out[16:0] === {pattern[15:0], 1'b0}, $sformatf(
+          "BYPASS %h: shifted %05x, out %05x", codes[i], pattern[16:0], out[16:0]));
+  end
+  u_jtag.scan_ir(4'h1, captured, 2);
+  u_jtag.scan_dr(32, '0, idcode, 9);
+  check(idcode === 32'h1A1C_7001, $sformatf("IDCODE with pauses %08x", idcode));
+  u_jtag.half_period = 8;
+  u_jtag.walk_all_arcs();
+  u_jtag.walk_all_arcs();
+  u_jtag.tms_sequence('{0});
+  u_jtag.scan_dr(32, '0, idcode);
+  check(idcode === 32'h1A1C_7001, $sformatf("IDCODE after arc walk %08x", idcode));
+  finish_test();
+endtask
+
+// reset values, every register written and read back, read-only and unused addresses
+task automatic test_cfg_registers();
+  int addrs[$];
+  int unused[] = '{
+      'h0004,
+      'h000F,
+      'h0013,
+      'h0023,
+      'h0033,
+      'h0042,
+      'h0052,
+      'h0100 + 6,
+      'h0200 + 3 * NUM_SLICES,
+      'h0240 + 3 * NUM_SLICES,
+      'h0280 + 3 * NUM_SLICES,
+      'h0309,
+      'h0315,
+      'h031D,
+      'h0320,
+      'h0400 + 3 * NUM_SLICES,
+      'h0600,
+      'h7FFF,
+      'hFFFF
+  };
+  bit [31:0] data[$];
+  bit [31:0] status;
+  u_sb.regs.rw_addresses(addrs);
+  expect_config(u_sb.regs.ADDR_ID);
+  foreach (addrs[i]) expect_config(addrs[i]);
+  read_reg(u_sb.regs.ADDR_STATUS, status);
+  check(status === 32'h0, $sformatf("STATUS after reset %08x", status));
+  foreach (unused[i]) expect_reg(unused[i], '0);
+
+  // random values everywhere, then read back
+  foreach (addrs[i]) u_jtag.reg_write(addrs[i], $urandom());
+  wait_bx(3);
+  foreach (addrs[i]) expect_config(addrs[i]);
+
+  // writes to read-only and unused addresses change nothing
+  u_jtag.reg_write(u_sb.regs.ADDR_ID, 32'hFFFF_FFFF);
+  u_jtag.reg_write(u_sb.regs.ADDR_STATUS, 32'hFFFF_FFFF);
+  u_jtag.reg_write(u_sb.regs.ADDR_SPY_STATUS, 32'hFFFF_FFFF);
+  foreach (unused[i]) u_jtag.reg_write(unused[i], 32'hFFFF_FFFF);
+  wait_bx(3);
+  expect_config(u_sb.regs.ADDR_ID);
+  foreach (unused[i]) expect_reg(unused[i], '0);
+  foreach (addrs[i]) expect_config(addrs[i]);
+
+  // block access with WRITE_INC and READ_INC
+  for (int w = 0; w < 3 * NUM_SLICES; w++)
+    u_jtag.reg_write(u_sb.regs.ADDR_INJECT_PATTERN + w, $urandom(), w > 0);
+  wait_bx(3);
+  u_jtag.reg_read_block(u_sb.regs.ADDR_INJECT_PATTERN, 3 * NUM_SLICES, data);
+  foreach (data[w]) begin
+    bit [31:0] expected;
+    void'(u_sb.regs.known_value(u_sb.regs.ADDR_INJECT_PATTERN + w, expected));
+    check(data[w] === expected, $sformatf(
+          "INJECT_PATTERN[%0d] block read %08x, expected %08x", w, data[w], expected));
+  end
+  finish_test();
+endtask
+
+// five TMS high in the middle of a write commits nothing
+task automatic test_cfg_tms_reset_mid_write();
+  bit [31:0] out;
+  bit [3:0] captured;
+  bit bits_out[$];
+  bit bits_in[$];
+  write_reg(u_sb.regs.ADDR_SCRATCH, 32'hA5A5_0001);
+  write_reg(u_sb.regs.ADDR_TRIG_CTRL, 32'h0002_1342);
+  // the exit from Shift-DR shifts one more bit, so at most 31 bits reach the register
+  for (int cut = 1; cut < 31; cut += 5) begin
+    int addr = (cut % 2 == 1) ? u_sb.regs.ADDR_SCRATCH : u_sb.regs.ADDR_TRIG_CTRL;
+    u_jtag.scan_ir(4'h2, captured);
+    u_jtag.scan_dr(16, addr, out);
+    u_jtag.scan_ir(4'h3, captured);
+    u_jtag.tms_sequence('{1, 0, 0});
+    bits_in.delete();
+    for (int i = 0; i < cut; i++) bits_in.push_back(1'($urandom()));
+    foreach (bits_in[i]) begin
+      bit tdo_bit;
+      u_jtag.clock_bit(1'b0, bits_in[i], tdo_bit);
+    end
+    u_jtag.tms_sequence('{1, 1, 1, 1, 1, 0});
+    wait_bx(3);
+    expect_reg(u_sb.regs.ADDR_SCRATCH, 32'hA5A5_0001);
+    expect_reg(u_sb.regs.ADDR_TRIG_CTRL, 32'h0002_1342);
+  end
+
+  // and in the middle of an address scan
+  u_jtag.scan_ir(4'h2, captured);
+  u_jtag.scan_dr(16, u_sb.regs.ADDR_SCRATCH, out);
+  u_jtag.scan_ir(4'h2, captured);
+  u_jtag.tms_sequence('{1, 0, 0});
+  for (int i = 0; i < 9; i++) begin
+    bit tdo_bit;
+    u_jtag.clock_bit(1'b0, 1'b1, tdo_bit);
+  end
+  u_jtag.tms_sequence('{1, 1, 1, 1, 1, 0});
+  u_jtag.scan_ir(4'h4, captured);
+  u_jtag.scan_dr(32, '0, out);
+  check(out === 32'hA5A5_0001, $sformatf("address scan cut by TMS reset still moved: read %08x", out
+        ));
+  finish_test();
+endtask
+
+// i_trst_n alone in mid-traffic leaves trigger, readout and configuration alone
+task automatic test_cfg_trst_traffic();
+  bit [ 3:0] captured;
+  bit [31:0] out;
+  chamber.noise_on = 1;
+  write_reg(u_sb.regs.ADDR_SCRATCH, 32'h1234_5678);
+  fork
+    traffic(500, 20, 6);
+    begin
+      for (int i = 0; i < 3; i++) begin
+        u_jtag.scan_ir(4'h2, captured);
+        u_jtag.scan_dr(16, u_sb.regs.ADDR_SCRATCH, out);
+        u_jtag.scan_ir(4'h3, captured);
+        u_jtag.tms_sequence('{1, 0, 0});
+        for (int b = 0; b < 20; b++) begin
+          bit tdo_bit;
+          u_jtag.clock_bit(1'b0, 1'($urandom()), tdo_bit);
+        end
+        u_jtag.reset_trst($urandom_range(40, 3));
+        u_jtag.tms_sequence('{0});
+        u_jtag.scan_dr(32, '0, out);
+        check(out === 32'h1A1C_7001, $sformatf("IDCODE after i_trst_n %08x", out));
+        expect_config(u_sb.regs.ADDR_SCRATCH);
+      end
+    end
+  join
+  drain();
+  finish_test(1, 1);
+endtask
+
+// BYPASS devices before and after the block in one chain
+task automatic test_cfg_chain();
+  int leading[] = '{2, 0, 1, 3};
+  int trailing[] = '{3, 1, 0, 2};
+  bit [31:0] idcode;
+  bit [31:0] data[$];
+  foreach (leading[i]) begin
+    u_jtag.devices_before = leading[i];
+    u_jtag.devices_after  = trailing[i];
+    u_jtag.read_idcode(idcode);
+    check(idcode === 32'h1A1C_7001, $sformatf(
+          "IDCODE in chain %0d+%0d: %08x", leading[i], trailing[i], idcode));
+    u_jtag.reg_write(u_sb.regs.ADDR_SCRATCH, $urandom());
+    u_jtag.reg_write(u_sb.regs.ADDR_READOUT_ID, $urandom());
+    u_jtag.reg_write(u_sb.regs.ADDR_HOT_MASK + 1, $urandom());
+    u_jtag.reg_write(u_sb.regs.ADDR_HOT_MASK + 2, $urandom(), 1);
+    wait_bx(3);
+    expect_config(u_sb.regs.ADDR_SCRATCH);
+    expect_config(u_sb.regs.ADDR_READOUT_ID);
+    u_jtag.reg_read_block(u_sb.regs.ADDR_HOT_MASK + 1, 3, data);
+    for (int w = 0; w < 3; w++) begin
+      bit [31:0] expected;
+      void'(u_sb.regs.known_value(u_sb.regs.ADDR_HOT_MASK + 1 + w, expected));
+      check(data[w] === expected, $sformatf(
+            "chain %0d+%0d HOT_MASK[%0d] read %08x, expected %08x",
+            leading[i],
+            trailing[i],
+            1 + w,
+            data[w],
+            expected
+            ));
+    end
+  end
+  u_jtag.devices_before = 0;
+  u_jtag.devices_after  = 0;
+  finish_test();
+endtask
+
+// a TAP access in the first cycle after i_rst_n and after i_trst_n
+task automatic test_cfg_first_cycle();
+  bit [31:0] idcode;
+  bit tdo_bit;
+  write_reg(u_sb.regs.ADDR_SCRATCH, 32'h0BAD_CAFE);
+  u_jtag.set_pins(1'b0, 1'b0);
+  @(negedge clk);
+  reset_left = 10;
+  repeat (10) @(posedge clk);
+  u_jtag.release_edge = 1;
+  u_jtag.clock_bit(1'b0, 1'b0, tdo_bit, 0);
+  u_jtag.release_edge = 0;
+  u_jtag.scan_dr(32, '0, idcode);
+  check(idcode === 32'h1A1C_7001, $sformatf("IDCODE from the first cycle after reset %08x", idcode
+        ));
+  expect_config(u_sb.regs.ADDR_SCRATCH);
+  u_jtag.reset_tms();
+  u_jtag.trst_then_edge(15);
+  u_jtag.scan_dr(32, '0, idcode);
+  check(idcode === 32'h1A1C_7001, $sformatf(
+        "IDCODE from the first cycle after i_trst_n %08x", idcode));
+  write_reg(u_sb.regs.ADDR_SCRATCH, 32'h600D_F00D);
+  expect_config(u_sb.regs.ADDR_SCRATCH);
+  finish_test();
+endtask
+
+// i_rst_n alone in mid-traffic, then strobe and TAP access in its first cycle
+task automatic test_reset_mid_traffic();
+  bit [31:0] idcode;
+  bit tdo_bit;
+  chamber.noise_on = 1;
+  write_reg(u_sb.regs.ADDR_SCRATCH, 32'h0000_BEEF);
+  write_reg(u_sb.regs.ADDR_TRIG_CTRL, 32'h0002_4343);
+  for (int i = 0; i < 20; i++) l1a_at(current_bx() + 3 + 3 * i, i % 8);
+  traffic(150, 20, 0);
+  u_jtag.set_pins(1'b0, 1'b0);
+  @(negedge clk);
+  reset_left = $urandom_range(30, 5);
+  repeat (reset_left) @(posedge clk);
+  u_jtag.release_edge = 1;
+  strobes.pulse(STROBE_L1A, 0, 4);
+  u_jtag.clock_bit(1'b0, 1'b0, tdo_bit, 0);
+  u_jtag.release_edge = 0;
+  u_jtag.scan_dr(32, '0, idcode);
+  check(idcode === 32'h1A1C_7001, $sformatf("IDCODE from the first cycle after reset %08x", idcode
+        ));
+  expect_config(u_sb.regs.ADDR_SCRATCH);
+  expect_config(u_sb.regs.ADDR_TRIG_CTRL);
+  traffic(200, 20, 6);
+  drain();
+  check(u_sb.fast.l1a_bx.size() > 0 && u_sb.fast.l1a_bx[0] == 0, "L1A of cycle 0 not in the model");
+  finish_test(1, 1);
+endtask
+
+// counters against the model over a mixed run
+task automatic test_cfg_counters();
+  bit [671:0] automask;
+  clear_counters();
+  write_reg(u_sb.regs.ADDR_AUTOMASK_CTRL, 32'h0108_0040);
+  chamber.noise_on = 1;
+  chamber.add_bad(chamber.channel_of(37, 3), lia_tb_chamber::BAD_HOT, current_bx() + 50);
+  chamber.add_bad(chamber.channel_of(5, 1), lia_tb_chamber::BAD_STUCK, current_bx() + 120);
+  chamber.add_bad(chamber.channel_of(60 % chamber.num_keys(), 4), lia_tb_chamber::BAD_CHATTER,
+                  current_bx() + 80);
+  fork
+    traffic(600, 20, 6);
+    for (int i = 0; i < 40; i++) begin
+      int strobe = $urandom_range(NUM_STROBES - 1, 0);
+      int start = 8 * (current_bx() + 3) + $urandom_range(7, 0);
+      if (strobe != STROBE_BC_RESET && strobe != STROBE_RESYNC)
+        strobes.pulse(strobe, start, $urandom_range(9, 1));
+      wait_bx(14);
+    end
+  join
+  chamber.bad.delete();
+  discriminator.restart();
+  drain();
+  expect_counters();
+  for (int w = 0; w < 3 * NUM_SLICES; w++) begin
+    automask = u_sb.trigger.automask_state();
+    expect_reg(u_sb.regs.ADDR_AUTOMASK + w, automask[32*w+:32]);
+  end
+  check(u_sb.trigger.automasked_count >= 2, "model masked fewer than two channels");
+  for (int w = 0; w < 3 * NUM_SLICES; w++) u_jtag.reg_write(u_sb.regs.ADDR_AUTOMASK + w, '1);
+  wait_bx(3);
+  for (int w = 0; w < 3 * NUM_SLICES; w++) expect_reg(u_sb.regs.ADDR_AUTOMASK + w, '0);
+  clear_counters();
+  expect_counters();
+  finish_test(1, 1);
+endtask
+
+// spy: arm, send a track, find its hits at the reported trigger slot
+task automatic spy_capture(bit [31:0] spy_ctrl, int track_bx, int key);
+  bit [31:0] status;
+  bit [31:0] data[$];
+  int trigger_bx = -1;
+  int armed_bx;
+  bit [671:0] raw[int];
+  int post = int'(spy_ctrl[7:4]);
+  int hits_seen = 0;
+  bit next_lct = (spy_ctrl[1:0] == 2'd1);
+  write_reg(u_sb.regs.ADDR_SPY_CTRL, spy_ctrl);
+  write_reg(u_sb.regs.ADDR_COMMAND, 32'h2);
+  armed_bx = current_bx();
+  read_reg(u_sb.regs.ADDR_SPY_STATUS, status);
+  check(status[1:0] === 2'b01, $sformatf("SPY_STATUS %08x after arm", status));
+  if (next_lct) begin
+    track_bx = current_bx() + 6;
+    void'(chamber.add_track(track_bx, key, 0, 1));
+  end
+  while (current_bx() < track_bx + 40) wait_bx(1);
+  read_reg(u_sb.regs.ADDR_SPY_STATUS, status);
+  check(status[1:0] === 2'b10, $sformatf("SPY_STATUS %08x after the trigger", status));
+  read_reg(u_sb.regs.ADDR_STATUS, data[0]);
+  check(data[0][10:9] === 2'b10, $sformatf("STATUS %08x after the trigger", data[0]));
+  if (next_lct) begin
+    for (int bx = armed_bx; bx < current_bx() - 30 && trigger_bx < 0; bx++) begin
+      bit [31:0] word;
+      int pretrig;
+      if (u_sb.trigger.get_lct(bx, word, pretrig) && word[0]) trigger_bx = pretrig;
+    end
+  end else trigger_bx = track_bx;
+  check(trigger_bx >= 0, "model has no LCT for the spy track");
+  check(int'(status[7:4]) == trigger_bx % 16, $sformatf(
+        "trigger slot %0d, trigger BX %0d", status[7:4], trigger_bx));
+  for (int bx = trigger_bx - 1; bx <= trigger_bx + post; bx++) begin
+    bit [671:0] hits;
+    check(u_sb.trigger.get_hits(bx, hits, raw[bx]), $sformatf("model has no raw edges of BX %0d", bx
+          ));
+  end
+  for (int bx = trigger_bx - 1; bx <= trigger_bx + post; bx++) begin
+    u_jtag.reg_read_block(u_sb.regs.ADDR_SPY_DATA + 32 * (bx % 16), 3 * NUM_SLICES, data);
+    foreach (data[w]) begin
+      check(data[w] === raw[bx][32*w+:32], $sformatf(
+            "SPY_DATA BX %0d word %0d: %08x, model %08x", bx, w, data[w], raw[bx][32*w+:32]));
+      hits_seen += $countones(data[w]);
+    end
+  end
+  check(hits_seen >= 6, $sformatf(
+        "spy holds %0d hits of the track (trigger BX %0d, track BX %0d)",
+        hits_seen,
+        trigger_bx,
+        track_bx
+        ));
+endtask
+
+task automatic test_cfg_spy();
+  int bx;
+  wait_bx(20);
+  spy_capture(32'h0000_0041, 0, 21);
+  bx = current_bx() + 1000;
+  void'(chamber.add_track(bx, 70 % chamber.num_keys(), 0, 1));
+  spy_capture({4'h0, 12'(predicted_bxn(bx)), 8'h00, 8'h32}, bx, 0);
+  finish_test(1, 0);
+endtask
+
+`include "tests_trigger.svh"
+`include "tests_readout.svh"
+
+// register header against the register package and the register map
+`define LIA_TB_PKG_VALUE(name) package_value[`"name`"] = longint'(lia_reg_pkg::name)
+
+task automatic test_cfg_header();
+  longint package_value[string];
+  longint header_value[string];
+  string header_macro[string];
+  string path = "sw/lia_alct_regs.h";
+  string line;
+  int file;
+  int addrs[$];
+  int fixed[$];
+  string prefixes[] = '{
+      "INPUT_CTRL",
+      "INJECT_CTRL",
+      "AUTOMASK_CTRL",
+      "TRIG_CTRL",
+      "FAST_CTRL",
+      "ORBIT",
+      "L1A_OFFSET",
+      "READOUT_CTRL",
+      "READOUT_ID",
+      "SPY_CTRL"
+  };
+  int prefix_addr[] = '{
+      'h0010,
+      'h0011,
+      'h0012,
+      'h0020,
+      'h0030,
+      'h0031,
+      'h0032,
+      'h0040,
+      'h0041,
+      'h0050
+  };
+
+  `LIA_TB_PKG_VALUE(LIA_ADDRESS_LENGTH);
+  `LIA_TB_PKG_VALUE(LIA_AUTOMASK_CTRL_ENABLE_MASK);
+  `LIA_TB_PKG_VALUE(LIA_AUTOMASK_CTRL_ENABLE_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_AUTOMASK_CTRL_HOT_THRESHOLD_BITS);
+  `LIA_TB_PKG_VALUE(LIA_AUTOMASK_CTRL_HOT_THRESHOLD_MASK);
+  `LIA_TB_PKG_VALUE(LIA_AUTOMASK_CTRL_HOT_THRESHOLD_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_AUTOMASK_CTRL_WINDOW_BITS);
+  `LIA_TB_PKG_VALUE(LIA_AUTOMASK_CTRL_WINDOW_MASK);
+  `LIA_TB_PKG_VALUE(LIA_AUTOMASK_CTRL_WINDOW_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_CHANNEL_WORDS_PER_SLICE);
+  `LIA_TB_PKG_VALUE(LIA_COMMAND_CLEAR_UPSET_MASK);
+  `LIA_TB_PKG_VALUE(LIA_COMMAND_CLEAR_UPSET_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_COMMAND_INJECT_FIRE_MASK);
+  `LIA_TB_PKG_VALUE(LIA_COMMAND_INJECT_FIRE_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_COMMAND_SPY_ARM_MASK);
+  `LIA_TB_PKG_VALUE(LIA_COMMAND_SPY_ARM_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_DATA_LENGTH);
+  `LIA_TB_PKG_VALUE(LIA_DUMP_MODE_FULL);
+  `LIA_TB_PKG_VALUE(LIA_DUMP_MODE_FULL3);
+  `LIA_TB_PKG_VALUE(LIA_DUMP_MODE_LOCAL);
+  `LIA_TB_PKG_VALUE(LIA_DUMP_MODE_NONE);
+  `LIA_TB_PKG_VALUE(LIA_ENVELOPE_BITS);
+  `LIA_TB_PKG_VALUE(LIA_ENVELOPE_LAYER_BITS);
+  `LIA_TB_PKG_VALUE(LIA_ENVELOPE_MASK);
+  `LIA_TB_PKG_VALUE(LIA_ENVELOPE_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_FAST_CTRL_AUTO_RESYNC_MASK);
+  `LIA_TB_PKG_VALUE(LIA_FAST_CTRL_AUTO_RESYNC_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_FAST_CTRL_STROBE_MAX_WIDTH_BITS);
+  `LIA_TB_PKG_VALUE(LIA_FAST_CTRL_STROBE_MAX_WIDTH_MASK);
+  `LIA_TB_PKG_VALUE(LIA_FAST_CTRL_STROBE_MAX_WIDTH_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_FAST_CTRL_STROBE_MIN_WIDTH_BITS);
+  `LIA_TB_PKG_VALUE(LIA_FAST_CTRL_STROBE_MIN_WIDTH_MASK);
+  `LIA_TB_PKG_VALUE(LIA_FAST_CTRL_STROBE_MIN_WIDTH_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_IDCODE);
+  `LIA_TB_PKG_VALUE(LIA_ID_NUM_SLICES_BITS);
+  `LIA_TB_PKG_VALUE(LIA_ID_NUM_SLICES_MASK);
+  `LIA_TB_PKG_VALUE(LIA_ID_NUM_SLICES_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_ID_REVISION_BITS);
+  `LIA_TB_PKG_VALUE(LIA_ID_REVISION_MASK);
+  `LIA_TB_PKG_VALUE(LIA_ID_REVISION_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_ID_REVISION_VALUE);
+  `LIA_TB_PKG_VALUE(LIA_ID_SIGNATURE_BITS);
+  `LIA_TB_PKG_VALUE(LIA_ID_SIGNATURE_MASK);
+  `LIA_TB_PKG_VALUE(LIA_ID_SIGNATURE_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_ID_SIGNATURE_VALUE);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_CTRL_DELAY_BITS);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_CTRL_DELAY_MASK);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_CTRL_DELAY_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_CTRL_KEY_BITS);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_CTRL_KEY_MASK);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_CTRL_KEY_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_CTRL_MODE_BITS);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_CTRL_MODE_MASK);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_CTRL_MODE_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_CTRL_ON_TEST_PULSE_MASK);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_CTRL_ON_TEST_PULSE_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_CTRL_SLICES_BITS);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_CTRL_SLICES_MASK);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_CTRL_SLICES_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_MODE_ACCEL);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_MODE_COLLISION);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_MODE_OFF);
+  `LIA_TB_PKG_VALUE(LIA_INJECT_MODE_PATTERN);
+  `LIA_TB_PKG_VALUE(LIA_INPUT_CTRL_FILTER_WIDTH_BITS);
+  `LIA_TB_PKG_VALUE(LIA_INPUT_CTRL_FILTER_WIDTH_MASK);
+  `LIA_TB_PKG_VALUE(LIA_INPUT_CTRL_FILTER_WIDTH_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_INPUT_CTRL_LOCKOUT_BITS);
+  `LIA_TB_PKG_VALUE(LIA_INPUT_CTRL_LOCKOUT_MASK);
+  `LIA_TB_PKG_VALUE(LIA_INPUT_CTRL_LOCKOUT_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_INPUT_CTRL_MASK_ALL_MASK);
+  `LIA_TB_PKG_VALUE(LIA_INPUT_CTRL_MASK_ALL_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_INPUT_CTRL_STRETCH_BITS);
+  `LIA_TB_PKG_VALUE(LIA_INPUT_CTRL_STRETCH_MASK);
+  `LIA_TB_PKG_VALUE(LIA_INPUT_CTRL_STRETCH_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_IR_ADDRESS);
+  `LIA_TB_PKG_VALUE(LIA_IR_BYPASS);
+  `LIA_TB_PKG_VALUE(LIA_IR_CAPTURE);
+  `LIA_TB_PKG_VALUE(LIA_IR_IDCODE);
+  `LIA_TB_PKG_VALUE(LIA_IR_LENGTH);
+  `LIA_TB_PKG_VALUE(LIA_IR_READ);
+  `LIA_TB_PKG_VALUE(LIA_IR_READ_INC);
+  `LIA_TB_PKG_VALUE(LIA_IR_WRITE);
+  `LIA_TB_PKG_VALUE(LIA_IR_WRITE_INC);
+  `LIA_TB_PKG_VALUE(LIA_L1A_OFFSET_BITS);
+  `LIA_TB_PKG_VALUE(LIA_L1A_OFFSET_MASK);
+  `LIA_TB_PKG_VALUE(LIA_L1A_OFFSET_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_ORBIT_BXN_OFFSET_BITS);
+  `LIA_TB_PKG_VALUE(LIA_ORBIT_BXN_OFFSET_MASK);
+  `LIA_TB_PKG_VALUE(LIA_ORBIT_BXN_OFFSET_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_ORBIT_LENGTH_BITS);
+  `LIA_TB_PKG_VALUE(LIA_ORBIT_LENGTH_MASK);
+  `LIA_TB_PKG_VALUE(LIA_ORBIT_LENGTH_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_PHASE_DELAY_BITS);
+  `LIA_TB_PKG_VALUE(LIA_PHASE_DELAY_GROUPS_PER_WORD);
+  `LIA_TB_PKG_VALUE(LIA_PREF_MODE_ACCEL);
+  `LIA_TB_PKG_VALUE(LIA_PREF_MODE_COLLISION);
+  `LIA_TB_PKG_VALUE(LIA_PREF_MODE_IGNORE_ACCEL);
+  `LIA_TB_PKG_VALUE(LIA_PREF_MODE_IGNORE_COLL);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_CTRL_L1A_LATENCY_BITS);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_CTRL_L1A_LATENCY_MASK);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_CTRL_L1A_LATENCY_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_CTRL_PRE_BINS_BITS);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_CTRL_PRE_BINS_MASK);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_CTRL_PRE_BINS_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_CTRL_WINDOW_BITS);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_CTRL_WINDOW_MASK);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_CTRL_WINDOW_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_ID_CHAMBER_ID_BITS);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_ID_CHAMBER_ID_MASK);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_ID_CHAMBER_ID_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_ID_DUMP_MODE_BITS);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_ID_DUMP_MODE_MASK);
+  `LIA_TB_PKG_VALUE(LIA_READOUT_ID_DUMP_MODE_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_REG_ACCEL_ENVELOPE);
+  `LIA_TB_PKG_VALUE(LIA_REG_AUTOMASK);
+  `LIA_TB_PKG_VALUE(LIA_REG_AUTOMASK_CTRL);
+  `LIA_TB_PKG_VALUE(LIA_REG_CNT_AUTOMASKED);
+  `LIA_TB_PKG_VALUE(LIA_REG_CNT_BX0_ERROR);
+  `LIA_TB_PKG_VALUE(LIA_REG_CNT_EVENTS_SENT);
+  `LIA_TB_PKG_VALUE(LIA_REG_CNT_GLITCH);
+  `LIA_TB_PKG_VALUE(LIA_REG_CNT_L1A);
+  `LIA_TB_PKG_VALUE(LIA_REG_CNT_LCT);
+  `LIA_TB_PKG_VALUE(LIA_REG_CNT_LOST);
+  `LIA_TB_PKG_VALUE(LIA_REG_CNT_OVERFLOW);
+  `LIA_TB_PKG_VALUE(LIA_REG_CNT_PRETRIG);
+  `LIA_TB_PKG_VALUE(LIA_REG_CNT_TOO_WIDE);
+  `LIA_TB_PKG_VALUE(LIA_REG_CNT_UPSET);
+  `LIA_TB_PKG_VALUE(LIA_REG_COLLISION_ENVELOPE);
+  `LIA_TB_PKG_VALUE(LIA_REG_COMMAND);
+  `LIA_TB_PKG_VALUE(LIA_REG_FAST_CTRL);
+  `LIA_TB_PKG_VALUE(LIA_REG_HOT_MASK);
+  `LIA_TB_PKG_VALUE(LIA_REG_ID);
+  `LIA_TB_PKG_VALUE(LIA_REG_INJECT_CTRL);
+  `LIA_TB_PKG_VALUE(LIA_REG_INJECT_PATTERN);
+  `LIA_TB_PKG_VALUE(LIA_REG_INPUT_CTRL);
+  `LIA_TB_PKG_VALUE(LIA_REG_L1A_OFFSET);
+  `LIA_TB_PKG_VALUE(LIA_REG_ORBIT);
+  `LIA_TB_PKG_VALUE(LIA_REG_PHASE_DELAY);
+  `LIA_TB_PKG_VALUE(LIA_REG_READOUT_CTRL);
+  `LIA_TB_PKG_VALUE(LIA_REG_READOUT_ID);
+  `LIA_TB_PKG_VALUE(LIA_REG_SCRATCH);
+  `LIA_TB_PKG_VALUE(LIA_REG_SPY_CTRL);
+  `LIA_TB_PKG_VALUE(LIA_REG_SPY_DATA);
+  `LIA_TB_PKG_VALUE(LIA_REG_SPY_STATUS);
+  `LIA_TB_PKG_VALUE(LIA_REG_STATUS);
+  `LIA_TB_PKG_VALUE(LIA_REG_TRIG_CTRL);
+  `LIA_TB_PKG_VALUE(LIA_SPY_CTRL_BXN_BITS);
+  `LIA_TB_PKG_VALUE(LIA_SPY_CTRL_BXN_MASK);
+  `LIA_TB_PKG_VALUE(LIA_SPY_CTRL_BXN_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_SPY_CTRL_POST_BITS);
+  `LIA_TB_PKG_VALUE(LIA_SPY_CTRL_POST_MASK);
+  `LIA_TB_PKG_VALUE(LIA_SPY_CTRL_POST_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_SPY_CTRL_TRIGGER_BITS);
+  `LIA_TB_PKG_VALUE(LIA_SPY_CTRL_TRIGGER_MASK);
+  `LIA_TB_PKG_VALUE(LIA_SPY_CTRL_TRIGGER_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_SPY_SLOTS);
+  `LIA_TB_PKG_VALUE(LIA_SPY_SLOT_STRIDE);
+  `LIA_TB_PKG_VALUE(LIA_SPY_STATUS_ARMED_MASK);
+  `LIA_TB_PKG_VALUE(LIA_SPY_STATUS_ARMED_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_SPY_STATUS_DONE_MASK);
+  `LIA_TB_PKG_VALUE(LIA_SPY_STATUS_DONE_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_SPY_STATUS_NEXT_SLOT_BITS);
+  `LIA_TB_PKG_VALUE(LIA_SPY_STATUS_NEXT_SLOT_MASK);
+  `LIA_TB_PKG_VALUE(LIA_SPY_STATUS_NEXT_SLOT_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_SPY_STATUS_TRIGGER_SLOT_BITS);
+  `LIA_TB_PKG_VALUE(LIA_SPY_STATUS_TRIGGER_SLOT_MASK);
+  `LIA_TB_PKG_VALUE(LIA_SPY_STATUS_TRIGGER_SLOT_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_SPY_TRIGGER_BXN_MATCH);
+  `LIA_TB_PKG_VALUE(LIA_SPY_TRIGGER_IMMEDIATE);
+  `LIA_TB_PKG_VALUE(LIA_SPY_TRIGGER_NEVER);
+  `LIA_TB_PKG_VALUE(LIA_SPY_TRIGGER_NEXT_LCT);
+  `LIA_TB_PKG_VALUE(LIA_STATUS_BUSY_MASK);
+  `LIA_TB_PKG_VALUE(LIA_STATUS_BUSY_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_STATUS_BX0_ERROR_MASK);
+  `LIA_TB_PKG_VALUE(LIA_STATUS_BX0_ERROR_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_STATUS_PENDING_BITS);
+  `LIA_TB_PKG_VALUE(LIA_STATUS_PENDING_MASK);
+  `LIA_TB_PKG_VALUE(LIA_STATUS_PENDING_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_STATUS_SPY_ARMED_MASK);
+  `LIA_TB_PKG_VALUE(LIA_STATUS_SPY_ARMED_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_STATUS_SPY_DONE_MASK);
+  `LIA_TB_PKG_VALUE(LIA_STATUS_SPY_DONE_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_STATUS_UPSET_MASK);
+  `LIA_TB_PKG_VALUE(LIA_STATUS_UPSET_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_STROBE_BC_RESET);
+  `LIA_TB_PKG_VALUE(LIA_STROBE_BX0);
+  `LIA_TB_PKG_VALUE(LIA_STROBE_L1A);
+  `LIA_TB_PKG_VALUE(LIA_STROBE_RESYNC);
+  `LIA_TB_PKG_VALUE(LIA_STROBE_TEST_PULSE);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_DRIFT_DELAY_BITS);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_DRIFT_DELAY_MASK);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_DRIFT_DELAY_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_GHOST_DISTANCE_BITS);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_GHOST_DISTANCE_MASK);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_GHOST_DISTANCE_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_PREF_MODE_BITS);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_PREF_MODE_MASK);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_PREF_MODE_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_PRETRIG_THRESHOLD_BITS);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_PRETRIG_THRESHOLD_MASK);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_PRETRIG_THRESHOLD_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_TRIG_MODE_BITS);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_TRIG_MODE_MASK);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_TRIG_MODE_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_VALID_THRESHOLD_BITS);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_VALID_THRESHOLD_MASK);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_CTRL_VALID_THRESHOLD_SHIFT);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_MODE_ACCEL_ONLY);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_MODE_ACCEL_VETO);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_MODE_COLL_ONLY);
+  `LIA_TB_PKG_VALUE(LIA_TRIG_MODE_EITHER);
+
+  // defines of the header
+  void'($value$plusargs("REGS_H=%s", path));
+  file = $fopen(path, "r");
+  if (file == 0) begin
+    check(0, $sformatf("cannot open %s", path));
+    finish_test();
+  end
+  while ($fgets(
+      line, file
+  ) > 0) begin
+    string name;
+    string value;
+    if ($sscanf(line, "#define %s %s", name, value) < 1) continue;
+    if (name == "LIA_ALCT_REGS_H") continue;
+    if (value.len() > 0 && value[0] == "(" || name.len() > 0 && name[name.len()-1] == ",") begin
+      header_macro[name] = line;
+      continue;
+    end
+    if (value.len() > 1 && value[value.len()-1] == "u") value = value.substr(0, value.len() - 2);
+    if (value.len() > 2 && value.substr(0, 1) == "0x") begin
+      bit [31:0] hex = value.substr(2, value.len() - 1).atohex();
+      header_value[name] = {32'h0, hex};
+    end else header_value[name] = longint'(value.atoi());
+  end
+  $fclose(file);
+
+  // every value matches the package, and neither has a name the other lacks
+  foreach (header_value[name]) begin
+    if (!package_value.exists(name)) check(0, $sformatf("%s is in the header only", name));
+    else
+      check(header_value[name] == package_value[name], $sformatf(
+            "%s is %0h in the header, %0h in the package",
+            name,
+            header_value[name],
+            package_value[name]
+            ));
+  end
+  foreach (package_value[name])
+    check(header_value.exists(name), $sformatf("%s is missing from the header", name));
+
+  // addresses and writable fields against the register map of the model
+  for (int addr = 0; addr < 'h0400; addr++) begin
+    string name = {"LIA_REG_", u_sb.regs.name(addr)};
+    if (u_sb.regs.name(addr) == $sformatf("0x%04x", addr)) continue;
+    if (u_sb.regs.name(
+            addr
+        ).len() > 0 && u_sb.regs.name(
+            addr
+        ) [u_sb.regs.name(
+            addr
+        ).len()-1] == "]")
+      continue;
+    fixed.push_back(addr);
+    check(header_value.exists(name) && header_value[name] == longint'(addr), $sformatf(
+          "%s not at %04x in the header", name, addr));
+  end
+  check(fixed.size() >= 26, $sformatf("only %0d named registers checked", fixed.size()));
+  check(header_value["LIA_REG_PHASE_DELAY"] == longint'(u_sb.regs.ADDR_PHASE_DELAY),
+        "PHASE_DELAY address");
+  check(header_value["LIA_REG_HOT_MASK"] == longint'(u_sb.regs.ADDR_HOT_MASK), "HOT_MASK address");
+  check(header_value["LIA_REG_INJECT_PATTERN"] == longint'(u_sb.regs.ADDR_INJECT_PATTERN),
+        "INJECT_PATTERN address");
+  check(header_value["LIA_REG_AUTOMASK"] == longint'(u_sb.regs.ADDR_AUTOMASK), "AUTOMASK address");
+  check(header_value["LIA_REG_CNT_GLITCH"] == longint'(u_sb.regs.ADDR_CNT_GLITCH),
+        "CNT_GLITCH address");
+  check(header_value["LIA_REG_CNT_TOO_WIDE"] == longint'(u_sb.regs.ADDR_CNT_TOO_WIDE),
+        "CNT_TOO_WIDE address");
+  check(header_value["LIA_REG_SPY_DATA"] == longint'(u_sb.regs.ADDR_SPY_DATA), "SPY_DATA address");
+  check(header_value["LIA_IDCODE"] == 64'h1A1C_7001, "IDCODE");
+  check(header_value["LIA_ENVELOPE_MASK"] == {32'h0, u_sb.regs.rw_mask(
+        u_sb.regs.ADDR_COLLISION_ENVELOPE)}, "envelope mask");
+  foreach (prefixes[i]) begin
+    string  prefix = {"LIA_", prefixes[i], "_"};
+    longint mask = 0;
+    foreach (header_value[name]) begin
+      bit field = name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
+      if (field && name.substr(name.len() - 5, name.len() - 1) == "_MASK")
+        mask |= header_value[name];
+    end
+    check(mask == {32'h0, u_sb.regs.rw_mask(prefix_addr[i])}, $sformatf(
+          "%s fields cover %08x in the header, %08x in the register map",
+          prefixes[i],
+          mask,
+          u_sb.regs.rw_mask(
+              prefix_addr[i]
+          )
+          ));
+  end
+  check(header_macro.size() == 7, $sformatf("%0d address macros in the header", header_macro.size()
+        ));
+  check(header_value.size() + header_macro.size() > 200, "header mostly unread");
+  finish_test();
+endtask
+
+// one copy of a voted register upset for one cycle: corrected, counted once, no effect
+`define LIA_TB_UPSET(path, width, bit_index, cycle_var) \
+    begin \
+      @(negedge clk); \
+      upset_value = '0; \
+      upset_value[width-1:0] = path; \
+      upset_value[bit_index] = !upset_value[bit_index]; \
+      force path = upset_value[width-1:0]; \
+      cycle_var = cycle; \
+      #1; \
+      release path; \
+    end
+
+logic [31:0] upset_value;
+
+task automatic test_cfg_tmr_force();
+  bit [31:0] status;
+  int at;
+  chamber.noise_on = 1;
+  write_reg(u_sb.regs.ADDR_SCRATCH, 32'h5555_AAAA);
+  clear_counters();
+  traffic(100, 25, 8);
+  traffic(12, 25, 0);
+  `LIA_TB_UPSET(dut.u_cfg.u_regs.u_trig_ctrl.u_copy_b.copy_r, 16, 0, at)
+  u_sb.upset_event(at, 1);
+  @(negedge clk);
+  check(
+      dut.u_cfg.u_regs.u_trig_ctrl.u_copy_b.copy_r === dut.u_cfg.u_regs.u_trig_ctrl.u_copy_a.copy_r,
+      "TRIG_CTRL copy not corrected within a cycle");
+  traffic(12, 25, 0);
+  traffic(100, 25, 8);
+  traffic(12, 25, 0);
+  `LIA_TB_UPSET(dut.u_cfg.u_regs.u_orbit.u_copy_c.copy_r, 24, 3, at)
+  u_sb.upset_event(at, 1);
+  @(negedge clk);
+  check(dut.u_cfg.u_regs.u_orbit.u_copy_c.copy_r === dut.u_cfg.u_regs.u_orbit.u_copy_a.copy_r,
+        "ORBIT copy not corrected within a cycle");
+  traffic(12, 25, 0);
+  traffic(100, 25, 8);
+  traffic(12, 25, 0);
+  `LIA_TB_UPSET(dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r, 32, 31, at)
+  u_sb.upset_event(at, 1);
+  @(negedge clk);
+  check(dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r === dut.u_cfg.u_regs.u_scratch.u_copy_b.copy_r,
+        "SCRATCH copy not corrected within a cycle");
+  traffic(100, 25, 8);
+  drain();
+  expect_config(u_sb.regs.ADDR_SCRATCH);
+  expect_config(u_sb.regs.ADDR_TRIG_CTRL);
+  expect_config(u_sb.regs.ADDR_ORBIT);
+  expect_counters();
+  read_reg(u_sb.regs.ADDR_STATUS, status);
+  check(status[8] === 1'b1, $sformatf("STATUS %08x without the upset flag", status));
+  u_jtag.reg_write(u_sb.regs.ADDR_COMMAND, 32'h4);
+  wait_bx(3);
+  read_reg(u_sb.regs.ADDR_STATUS, status);
+  check(status[8] === 1'b0, $sformatf("STATUS %08x keeps the upset flag after its clear", status));
+  traffic(40, 25, 8);
+  drain();
+  finish_test(1, 1);
+endtask
+
+task automatic run_test(string name);
+  start_reset(12);
+  case (name)
+    "smoke": test_smoke();
+    "fast_consecutive_l1a": test_fast_consecutive_l1a();
+    "fast_pulse_shapes": test_fast_pulse_shapes();
+    "fast_strobe_phases": test_fast_strobe_phases();
+    "fast_two_l1a_one_bx": test_fast_two_l1a_one_bx();
+    "fast_bc_reset_resync": test_fast_bc_reset_resync();
+    "fast_bx0_error": test_fast_bx0_error();
+    "fast_stray_bx0": test_fast_stray_bx0();
+    "fast_slip": test_fast_slip();
+    "fast_orbit_offsets": test_fast_orbit_offsets();
+    "fast_reset_strobes": test_fast_reset_strobes();
+    "cfg_idcode_bypass": test_cfg_idcode_bypass();
+    "cfg_registers": test_cfg_registers();
+    "cfg_header": test_cfg_header();
+    "cfg_tms_reset_mid_write": test_cfg_tms_reset_mid_write();
+    "cfg_trst_traffic": test_cfg_trst_traffic();
+    "cfg_chain": test_cfg_chain();
+    "cfg_first_cycle": test_cfg_first_cycle();
+    "cfg_counters": test_cfg_counters();
+    "cfg_spy": test_cfg_spy();
+    "cfg_tmr_force": test_cfg_tmr_force();
+    "reset_mid_traffic": test_reset_mid_traffic();
+    default: begin
+      bit handled;
+      trig_run(name, handled);
+      if (handled) return;
+      readout_test(name, handled);
+      if (handled) return;
+      $display("TEST %s FAILED: unknown test", name);
+      $fatal(1, "unknown test");
+    end
+  endcase
+endtask

@@ -1,0 +1,543 @@
+localparam int READOUT_BUSY_LEVEL = 6;
+
+int readout_errors;
+bit readout_busy_trace[$];
+int readout_busy_checked;
+longint readout_busy_cycles;
+longint readout_busy_bx;
+longint readout_bx_counted;
+bit readout_busy_in_bx;
+int readout_last_l1a_bx;
+int readout_last_sample;
+int readout_l1as_issued;
+bit readout_measure;
+
+initial begin
+  readout_last_l1a_bx = -1;
+  readout_last_sample = -100;
+end
+
+function automatic void readout_fail(string message);
+  readout_errors++;
+  if (readout_errors <= 30) $display("ERROR [cycle %0d] %s", cycle, message);
+endfunction
+
+// o_busy against the pending count of the model, once the model has stepped that far
+function automatic void readout_check_busy();
+  int limit = 8 * u_sb.readout_next + 4;
+  if (limit > readout_busy_trace.size() - 1) limit = readout_busy_trace.size() - 1;
+  for (int t = readout_busy_checked; t <= limit; t++) begin
+    bit expected = (u_sb.readout.pending_at(t - 1) >= READOUT_BUSY_LEVEL);
+    if (readout_busy_trace[t] !== expected)
+      readout_fail($sformatf(
+                   "o_busy %b in cycle %0d, expected %b (pending %0d)",
+                   readout_busy_trace[t],
+                   t,
+                   expected,
+                   u_sb.readout.pending_at(
+                       t - 1
+                   )
+                   ));
+  end
+  if (limit + 1 > readout_busy_checked) readout_busy_checked = limit + 1;
+endfunction
+
+// o_busy of every cycle since reset, busy BX while measuring
+function automatic void readout_sample();
+  if (!rst_n) begin
+    readout_busy_trace.delete();
+    readout_busy_checked = 1;
+    readout_busy_in_bx   = 0;
+    readout_last_sample  = -100;
+    return;
+  end
+  readout_busy_trace.push_back(busy);
+  if (busy === 1'b1) begin
+    readout_busy_in_bx = 1;
+    if (readout_measure) readout_busy_cycles++;
+  end
+  if (cycle % 8 == 7) begin
+    if (readout_measure) begin
+      readout_bx_counted++;
+      if (readout_busy_in_bx) readout_busy_bx++;
+    end
+    readout_busy_in_bx = 0;
+    readout_check_busy();
+  end
+endfunction
+
+always @(posedge clk) readout_sample();
+
+task automatic readout_wait_bx(int bx);
+  while (rst_n !== 1'b1 || cycle / 8 < bx) @(posedge clk);
+endtask
+
+task automatic readout_wait_reset_done();
+  while (rst_n !== 1'b1 || cycle < 0) @(posedge clk);
+endtask
+
+// L1A accepted at sample phase of BX bx, random when negative. Pulses stay eight samples apart so
+// that L1As on consecutive BX never merge into one strobe.
+function automatic void readout_l1a(int bx, int phase = -1);
+  if (phase < 0) phase = $urandom_range(7, 0);
+  if (8 * bx + phase < readout_last_sample + 8) phase = readout_last_sample + 8 - 8 * bx;
+  if (phase > 7) readout_fail($sformatf("L1A of BX %0d cannot be placed", bx));
+  strobes.nominal(STROBE_L1A, bx, phase);
+  readout_last_sample = 8 * bx + phase;
+  if (bx > readout_last_l1a_bx) readout_last_l1a_bx = bx;
+  readout_l1as_issued++;
+endfunction
+
+// a track in the BX that bin i of an L1A at bx sees, with the current readout setting
+function automatic void readout_track_in_window(int l1a_bx, int bin, int latency, int pre_bins);
+  int crossing = l1a_bx - latency - pre_bins + bin;
+  if (crossing > cycle / 8 + 2)
+    void'(chamber.add_track(crossing, $urandom_range(chamber.num_keys() - 1, 0)));
+endfunction
+
+task automatic readout_set(int latency, int window, int pre_bins, int dump_mode = 1,
+                           int chamber_id = 'h5A3);
+  u_jtag.reg_write(regs_addr_readout_ctrl(),
+                   32'(latency) | (32'(window) << 16) | (32'(pre_bins) << 24));
+  u_jtag.reg_write(regs_addr_readout_id(), 32'(dump_mode) | (32'(chamber_id) << 16));
+endtask
+
+function automatic int regs_addr_readout_ctrl();
+  return u_sb.regs.ADDR_READOUT_CTRL;
+endfunction
+
+function automatic int regs_addr_readout_id();
+  return u_sb.regs.ADDR_READOUT_ID;
+endfunction
+
+task automatic readout_set_drift(int drift);
+  bit [31:0] value = 32'h2 | (32'h4 << 4) | (32'(drift) << 8) | (32'h1 << 14) | (32'h2 << 16);
+  u_jtag.reg_write(u_sb.regs.ADDR_TRIG_CTRL, value);
+endtask
+
+// every L1A's event received and compared, the link idle
+task automatic readout_drain(int max_bx = 40000);
+  int limit = cycle / 8 + max_bx;
+  forever begin
+    @(posedge clk);
+    if (rst_n !== 1'b1) continue;
+    if (cycle / 8 > readout_last_l1a_bx + 40 && strobes.idle_after(
+            cycle
+        ) && u_sb.readout_next > readout_last_l1a_bx + 2 && u_sb.dut_events.size() +
+            u_sb.readout.count_lost == u_sb.fast.l1a_bx.size() && daq_valid !== 1'b1)
+      break;
+    if (cycle / 8 > limit) begin
+      readout_fail($sformatf(
+                   "no drain within %0d BX: %0d events for %0d L1As (%0d lost)",
+                   max_bx,
+                   u_sb.dut_events.size(),
+                   u_sb.fast.l1a_bx.size(),
+                   u_sb.readout.count_lost
+                   ));
+      break;
+    end
+  end
+  repeat (8 * 30) @(posedge clk);
+  readout_check_busy();
+endtask
+
+task automatic readout_end(string name, int min_events = 1);
+  int total;
+  readout_drain();
+  u_sb.drain_check();
+  if (u_sb.events_compared < min_events)
+    readout_fail($sformatf("only %0d events compared", u_sb.events_compared));
+  total = readout_errors + u_sb.errors + u_sink.errors + u_jtag.errors;
+  $display("FIGURE %s_events %0d", name, u_sb.events_compared);
+  $display("FIGURE %s_words %0d", name, u_sb.event_words_compared);
+  $display("FIGURE %s_overflow %0d", name, u_sb.readout.count_overflow);
+  $display("FIGURE %s_lost %0d", name, u_sb.readout.count_lost);
+  if (total == 0) begin
+    $display("TEST %s PASSED", name);
+    $finish;
+  end else begin
+    $display("TEST %s FAILED: %0d errors", name, total);
+    $fatal(1, "readout test failed");
+  end
+endtask
+
+// one L1A with a track in its window
+task automatic test_readout_single();
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  readout_track_in_window(400, 2, 120, 2);
+  readout_l1a(400);
+  readout_end("readout_single");
+endtask
+
+// bursts of L1As on consecutive BX
+task automatic test_readout_consecutive();
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  for (int burst = 0; burst < 10; burst++) begin
+    int start = 300 + 120 * burst;
+    for (int i = 0; i < 2 + burst % 5; i++) begin
+      readout_track_in_window(start + i, 2, 120, 2);
+      readout_l1a(start + i);
+    end
+  end
+  readout_end("readout_consecutive", 30);
+endtask
+
+// overlapping windows of 16 bins, L1As 1 to 12 BX apart
+task automatic test_readout_overlap();
+  int bx;
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  readout_set(100, 16, 5);
+  bx = cycle / 8 + 150;
+  repeat (60) begin
+    readout_track_in_window(bx, $urandom_range(15, 0), 100, 5);
+    readout_l1a(bx);
+    bx += $urandom_range(12, 1);
+  end
+  readout_end("readout_overlap", 60);
+endtask
+
+// L = 480 with N = 32 and P = 31, then the smallest L + P (drift delay 3 plus 3)
+task automatic test_readout_limits();
+  int bx;
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  readout_set(480, 32, 31);
+  bx = cycle / 8 + 520;
+  for (int i = 0; i < 12; i++) begin
+    readout_track_in_window(bx, $urandom_range(31, 0), 480, 31);
+    readout_l1a(bx);
+    bx += $urandom_range(40, 1);
+  end
+  readout_wait_bx(bx + 40);
+  readout_set(3, 8, 3);
+  bx = cycle / 8 + 20;
+  for (int i = 0; i < 20; i++) begin
+    readout_track_in_window(bx, $urandom_range(7, 0), 3, 3);
+    readout_l1a(bx);
+    bx += $urandom_range(15, 1);
+  end
+  readout_end("readout_limits", 32);
+endtask
+
+// L1As accepted at every sample of the BX, at the smallest and largest L + P
+task automatic test_readout_l1a_phase();
+  int bx;
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  readout_set(3, 8, 3);
+  bx = cycle / 8 + 20;
+  for (int phase = 0; phase < 8; phase++) begin
+    readout_track_in_window(bx, 0, 3, 3);
+    readout_l1a(bx, phase);
+    bx += 9 + phase;
+  end
+  readout_wait_bx(bx + 40);
+  readout_set(480, 32, 31);
+  bx = cycle / 8 + 520;
+  for (int phase = 0; phase < 8; phase++) begin
+    readout_track_in_window(bx, 0, 480, 31);
+    readout_l1a(bx, phase);
+    bx += 33 + phase;
+  end
+  readout_end("readout_l1a_phase", 16);
+endtask
+
+// link stalled, N = 32, L1As 32 BX apart fill the bin buffer, then the link resumes
+task automatic test_readout_derand_full();
+  int bx;
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  readout_set(120, 32, 4);
+  u_sink.ready_percent = 0;
+  bx = cycle / 8 + 150;
+  for (int i = 0; i < 14; i++) begin
+    for (int bin = 0; bin < 32; bin += 5) readout_track_in_window(bx, bin, 120, 4);
+    readout_l1a(bx);
+    bx += 32;
+  end
+  readout_wait_bx(bx + 100);
+  if (u_sb.readout.count_overflow == 0)
+    readout_fail("no overflow event while the link was stalled");
+  u_sink.ready_percent = 50;
+  bx = cycle / 8 + 20;
+  for (int i = 0; i < 6; i++) begin
+    readout_l1a(bx);
+    bx += 40;
+  end
+  readout_end("readout_derand_full", 20);
+endtask
+
+// descriptor queue full: the lost L1A is reported in the next header
+task automatic test_readout_queue_full();
+  int bx;
+  readout_wait_reset_done();
+  readout_set(120, 4, 1);
+  u_sink.ready_percent = 0;
+  bx = cycle / 8 + 150;
+  for (int i = 0; i < 40; i++) begin
+    readout_l1a(bx);
+    bx += 3;
+  end
+  readout_wait_bx(bx + 60);
+  if (u_sb.readout.count_lost == 0) readout_fail("no L1A lost with the queue full");
+  u_sink.ready_percent = 50;
+  readout_wait_bx(bx + 400);
+  bx = cycle / 8 + 20;
+  for (int i = 0; i < 4; i++) begin
+    readout_l1a(bx);
+    bx += 30;
+  end
+  readout_end("readout_queue_full", 30);
+endtask
+
+// a BX0 at a wrong count while events are read out, later a resync
+task automatic test_readout_bx0_error();
+  int bx;
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  bx = cycle / 8 + 150;
+  for (int i = 0; i < 30; i++) begin
+    readout_l1a(bx);
+    if (i == 10) strobes.nominal(STROBE_BX0, bx + 1);
+    if (i == 20) strobes.nominal(STROBE_RESYNC, bx + 2);
+    bx += $urandom_range(8, 2);
+  end
+  readout_end("readout_bx0_error", 30);
+endtask
+
+// window, pre-bins, latency and dump mode changed with events in copy and queued
+task automatic test_readout_mode_change();
+  int bx;
+  int stop;
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  u_sink.ready_percent = 60;
+  readout_set(120, 8, 2);
+  bx   = cycle / 8 + 130;
+  stop = bx + 4000;
+  fork
+    begin
+      while (bx < stop) begin
+        readout_track_in_window(bx, $urandom_range(7, 0), 120, 2);
+        readout_l1a(bx);
+        bx += $urandom_range(30, 3);
+        readout_wait_bx(bx - 6);
+      end
+    end
+    begin
+      while (cycle / 8 < stop - 300) begin
+        int latency = $urandom_range(480, 20);
+        int pre_bins = $urandom_range(31, 0);
+        if (latency + pre_bins > 511) pre_bins = 511 - latency;
+        readout_set(latency, $urandom_range(40, 0), pre_bins, $urandom_range(3, 0));
+      end
+    end
+  join
+  readout_end("readout_mode_change", 200);
+endtask
+
+// drift delay lowered from 3 to 0: skipped history entries read as zero, also a lap later
+task automatic test_readout_drift_lower();
+  int write_bx;
+  int first_track;
+  int change_bx;
+  readout_wait_reset_done();
+  readout_set(120, 32, 0);
+  write_bx = cycle / 8;
+  readout_set_drift(3);
+  write_bx = cycle / 8 - write_bx;
+  first_track = cycle / 8 + 10;
+  for (int n = first_track; n < first_track + 40; n++)
+    void'(chamber.add_track(n, $urandom_range(chamber.num_keys() - 1, 0), 0, 1));
+  readout_wait_bx(first_track + 532 - write_bx);
+  readout_set_drift(0);
+  change_bx = (cycle + 7) / 8;
+
+  // the skipped pre-trigger BX change-7 .. change-5 held LCTs one lap earlier
+  if (change_bx - 7 - 512 < first_track || change_bx - 5 - 512 >= first_track + 40)
+    readout_fail($sformatf(
+                 "drift change in BX %0d misses the tracks of BX %0d to %0d",
+                 change_bx,
+                 first_track,
+                 first_track + 39
+                 ));
+  for (int n = change_bx + 20; n < change_bx + 120; n += 3)
+    void'(chamber.add_track(n, $urandom_range(chamber.num_keys() - 1, 0), 0, 1));
+  for (int l = change_bx + 80; l < change_bx + 260; l += 9) readout_l1a(l);
+  for (int l = change_bx + 592; l < change_bx + 780; l += 9) readout_l1a(l);
+  readout_end("readout_drift_lower", 30);
+endtask
+
+// each dump mode with tracks in a few slices
+task automatic test_readout_dump_modes();
+  int bx;
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  for (int mode = 0; mode < 4; mode++) begin
+    readout_set(120, 8, 2, mode);
+    bx = cycle / 8 + 130;
+    for (int i = 0; i < 10; i++) begin
+      readout_track_in_window(bx, $urandom_range(7, 0), 120, 2);
+      readout_l1a(bx);
+      bx += $urandom_range(20, 4);
+    end
+    readout_wait_bx(bx + 20);
+  end
+  readout_end("readout_dump_modes", 40);
+endtask
+
+// random ready at several duty cycles
+task automatic test_readout_random_ready();
+  int bx;
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  for (int step = 0; step < 4; step++) begin
+    u_sink.ready_percent = (step == 0) ? 10 : (step == 1) ? 50 : (step == 2) ? 90 : 100;
+    bx = cycle / 8 + 130;
+    for (int i = 0; i < 40; i++) begin
+      readout_track_in_window(bx, $urandom_range(7, 0), 120, 2);
+      readout_l1a(bx);
+      bx += $urandom_range(30, 1);
+    end
+    readout_wait_bx(bx + 20);
+  end
+  readout_end("readout_random_ready", 150);
+endtask
+
+// reset while an event is on the link, then an L1A in the first cycle after it
+task automatic test_readout_reset();
+  int bx;
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  u_sink.ready_percent = 20;
+  bx = cycle / 8 + 130;
+  for (int i = 0; i < 12; i++) begin
+    readout_l1a(bx);
+    bx += 3;
+  end
+  while (!(daq_valid === 1'b1 && u_sink.events.size() >= 2)) @(posedge clk);
+  repeat (3) @(posedge clk);
+  reset_left = 6;
+  while (reset_left > 0) @(negedge clk);
+
+  // scheduled before the edge that releases reset drives cycle 0
+  strobes.pulse(STROBE_L1A, 0, 4);
+  readout_last_l1a_bx = 0;
+  readout_wait_reset_done();
+  bx = 4;
+  for (int i = 0; i < 20; i++) begin
+    readout_l1a(bx);
+    bx += $urandom_range(20, 1);
+  end
+  readout_end("readout_reset", 20);
+endtask
+
+// a 24-bin window across the orbit wrap, LCTs in most bins so 5-bit BXNs repeat
+task automatic test_readout_orbit_wrap();
+  int wrap_bx = 3564;
+  int l1a_bx;
+  readout_wait_reset_done();
+  readout_set(120, 24, 12);
+  l1a_bx = wrap_bx + 120;
+  for (int bin = 0; bin < 24; bin++)
+    void'(chamber.add_track(
+        l1a_bx - 120 - 12 + bin, $urandom_range(chamber.num_keys() - 1, 0), 0, 1
+    ));
+  readout_l1a(l1a_bx);
+  readout_l1a(l1a_bx + 3);
+  readout_end("readout_orbit_wrap", 2);
+endtask
+
+// power-up defaults, mean L1A spacing 20 BX, ready in half the cycles, noise and tracks
+task automatic test_readout_target(bit throttle);
+  int length_bx = 200_000;
+  int withheld = 0;
+  int last_start = -100;
+  int stop;
+  bit scratch_done = 0;
+  void'($value$plusargs("READOUT_BX=%d", length_bx));
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  u_sink.ready_percent = 50;
+  readout_wait_bx(130);
+  readout_measure = 1;
+  stop = 8 * (cycle / 8 + length_bx);
+
+  // Scratch writes give the scoreboard a recent configuration snapshot, because its lookup of the
+  // configuration in effect walks back BX by BX to the last write.
+  fork
+    begin
+      int value = 0;
+      while (readout_measure) begin
+        u_jtag.reg_write(u_sb.regs.ADDR_SCRATCH, 32'(value));
+        value++;
+      end
+      scratch_done = 1;
+    end
+  join_none
+
+  // The source sees o_busy eight cycles late and starts a pulse two samples after it decides,
+  // keeping pulse starts eight samples apart so that no two strobes merge.
+  while (cycle < stop) begin
+    int start = cycle + 2;
+    bit busy_seen = (cycle >= 8) && readout_busy_trace[cycle-8];
+    if (cycle % 8 == 0 && $urandom_range(99, 0) < 2)
+      void'(chamber.add_track(cycle / 8 + 4, $urandom_range(chamber.num_keys() - 1, 0)));
+    if ($urandom_range(151, 0) == 0 && start >= last_start + 8) begin
+      if (throttle && busy_seen) begin
+        withheld++;
+      end else begin
+        strobes.pulse(STROBE_L1A, start, 4);
+        last_start = start;
+        readout_last_l1a_bx = (start + 1) / 8;
+      end
+    end
+    @(posedge clk);
+  end
+  readout_measure = 0;
+  wait (scratch_done);
+  $display("FIGURE readout_target_l1a %0d", u_sb.fast.l1a_bx.size());
+  $display("FIGURE readout_target_l1a_withheld %0d", withheld);
+  $display("FIGURE readout_target_busy_bx_percent %0.4f",
+           100.0 * readout_busy_bx / (readout_bx_counted == 0 ? 1 : readout_bx_counted));
+  $display("FIGURE readout_target_busy_cycle_percent %0.4f",
+           100.0 * readout_busy_cycles / (8 * (readout_bx_counted == 0 ? 1 : readout_bx_counted)));
+  if (throttle) begin
+    if (u_sb.readout.count_overflow != 0 || u_sb.readout.count_lost != 0)
+      readout_fail($sformatf(
+                   "%0d overflow and %0d lost events with throttling",
+                   u_sb.readout.count_overflow,
+                   u_sb.readout.count_lost
+                   ));
+    if (100.0 * readout_busy_bx >= 1.0 * readout_bx_counted)
+      readout_fail($sformatf("busy in %0d of %0d BX", readout_busy_bx, readout_bx_counted));
+  end
+  readout_end(throttle ? "readout_target" : "readout_target_unthrottled", 100);
+endtask
+
+// readout test by name; found is 0 for a name not handled here
+task automatic readout_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "readout_single": test_readout_single();
+    "readout_consecutive": test_readout_consecutive();
+    "readout_overlap": test_readout_overlap();
+    "readout_limits": test_readout_limits();
+    "readout_l1a_phase": test_readout_l1a_phase();
+    "readout_derand_full": test_readout_derand_full();
+    "readout_queue_full": test_readout_queue_full();
+    "readout_bx0_error": test_readout_bx0_error();
+    "readout_mode_change": test_readout_mode_change();
+    "readout_drift_lower": test_readout_drift_lower();
+    "readout_dump_modes": test_readout_dump_modes();
+    "readout_random_ready": test_readout_random_ready();
+    "readout_reset": test_readout_reset();
+    "readout_orbit_wrap": test_readout_orbit_wrap();
+    "readout_target": test_readout_target(1);
+    "readout_target_unthrottled": test_readout_target(0);
+    default: found = 0;
+  endcase
+endtask

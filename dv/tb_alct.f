@@ -1,0 +1,8 @@
+-F ../rtl/lia_alct.f
++incdir+model
++incdir+tb
+model/lia_ref_pkg.sv
+tb/lia_tb_pkg.sv
+tb/lia_tb_link_sink.sv
+tb/lia_tb_scoreboard.sv
+tb/tb_alct.sv

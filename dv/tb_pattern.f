@@ -1,0 +1,8 @@
++incdir+../rtl
++incdir+model
++incdir+unit
+../rtl/lia_pkg.sv
+-y ../rtl
++libext+.sv
+model/lia_ref_pkg.sv
+unit/tb_pattern.sv

@@ -6,8 +6,8 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS := rtl/lia_alct.f rtl/lia_alct_s2.f
 TB_FILELISTS := --filelist tb_alct=dv/tb_alct.f --filelist tb_pattern=dv/tb_pattern.f \
-	--filelist tb_match=dv/tb_match.f
-TB_DUTS := --dut tb_alct=lia_alct --dut tb_pattern=lia_pattern --dut tb_match=lia_match
+	--filelist tb_match=dv/tb_match.f --filelist tb_crc=dv/tb_match.f
+TB_DUTS := --dut tb_alct=lia_alct --dut tb_pattern=lia_pattern --dut tb_match=lia_match --dut tb_crc=tb_crc
 ONLY ?=
 
 .PHONY: all lint lint-verilator lint-slang test elab targets clean
@@ -51,3 +51,6 @@ synth:
 	mkdir -p $(BUILD)/synth
 	$(call synth_run,$(abspath $(BUILD))/synth,7) > $(BUILD)/synth.log 2>&1 || { tail -40 $(BUILD)/synth.log; exit 1; }
 	@cat $(BUILD)/synth/results.txt
+
+include formal/formal.mk
+include dv/coverage/coverage.mk

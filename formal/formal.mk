@@ -1,0 +1,31 @@
+# included from the top Makefile, which provides BUILD and SIM_TEMPLATE
+
+FORMAL_PROOFS := lia_tmr_reg lia_fast_strobe lia_readout_link lia_derand_queue lia_tap
+FORMAL_BUILD = $(abspath $(BUILD))/formal
+FORMAL_SEED ?= 1
+FORMAL_SIM = $(subst {filelist},formal/lia_formal_tb.f,$(subst {top},lia_formal_tb,$(subst \
+	{seed},$(FORMAL_SEED),$(subst {dut},lia_derand_queue,$(subst {args},+incdir+rtl,$(SIM_TEMPLATE))))))
+
+.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
+	@echo "formal: $(words $(FORMAL_PROOFS)) proofs passed, harness simulation passed"
+
+# A proof passes only when the solver reports PASS; a failure, an error or an undecided proof
+# leaves another status and stops the build.
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@echo "proof $*"
+	@cd formal && sby -f -d $(FORMAL_BUILD)/$* $*.sby > $(FORMAL_BUILD)/$*.log 2>&1; \
+	  status=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$*/status 2>/dev/null); \
+	  if [ "$$status" != PASS ]; then \
+	    grep -E 'summary|DONE|ERROR' $(FORMAL_BUILD)/$*.log | tail -20; \
+	    echo "proof $* did not pass: $${status:-no status}"; exit 1; \
+	  fi
+	@grep 'summary: ' $(FORMAL_BUILD)/$*.log | grep -E 'successful|returned' | sed 's/^.*summary: /  /'
+
+formal-sim:
+	@mkdir -p $(FORMAL_BUILD)
+	@echo "harness simulation, seed $(FORMAL_SEED)"
+	@$(FORMAL_SIM) > $(FORMAL_BUILD)/sim.log 2>&1 || { tail -20 $(FORMAL_BUILD)/sim.log; exit 1; }
+	@grep 'random cycles' $(FORMAL_BUILD)/sim.log || { echo "harness simulation did not finish"; exit 1; }

@@ -1,0 +1,13 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DFORMAL lia_fast_strobe.sv lia_fast_strobe_check.sv --top lia_fast_strobe_check
+prep -top lia_fast_strobe_check
+
+[files]
+../rtl/lia_fast_strobe.sv
+lia_fast_strobe_check.sv

@@ -1,0 +1,17 @@
+../rtl/lia_pkg.sv
+../rtl/lia_reg_pkg.sv
+../rtl/lia_sync.sv
+../rtl/lia_tmr_copy.sv
+../rtl/lia_tmr_reg.sv
+../rtl/lia_fast_strobe.sv
+../rtl/lia_crc32.sv
+../rtl/lia_readout_link.sv
+../rtl/lia_match_copy.sv
+../rtl/lia_derand_queue.sv
+../rtl/lia_tap.sv
+lia_tmr_reg_check.sv
+lia_fast_strobe_check.sv
+lia_readout_link_check.sv
+lia_derand_queue_check.sv
+lia_tap_check.sv
+lia_formal_tb.sv

@@ -1,0 +1,86 @@
+module lia_formal_tb;
+
+  localparam int CYCLES = 200000;
+
+  logic         clk;
+  logic         rst_n;
+  logic [127:0] stim;
+
+  // traffic seen, so that a quiet harness fails
+  int           upsets;
+  int           strobes;
+  int           words;
+  int           lost;
+  int           writes;
+  logic         quiet;
+
+  // an upset lasts less than a cycle, so it is counted at the clock edge
+  always @(posedge clk) begin
+    upsets <= upsets + int'(rst_n && !u_tmr_reg.all_equal);
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // random stimulus, with a reset now and then
+  initial begin
+    strobes = 0;
+    words = 0;
+    lost = 0;
+    writes = 0;
+    rst_n = 1'b0;
+    stim = {$urandom, $urandom, $urandom, $urandom};
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      strobes += int'(u_fast_strobe.accept);
+      words += int'(u_readout_link.handshake);
+      lost += int'(u_derand_queue.events.lost);
+      writes += int'(u_tap.update_dr && u_tap.dr_count_r >= 6'd16);
+      stim  = {$urandom, $urandom, $urandom, $urandom};
+      rst_n = ($urandom_range(19999) != 0);
+    end
+    $display("formal harnesses: %0d random cycles, %0d upsets, %0d strobes, %0d words", CYCLES,
+             upsets, strobes, words);
+    $display("formal harnesses: %0d lost l1a, %0d tap data register updates", lost, writes);
+    quiet = upsets == 0 || strobes == 0 || words == 0 || lost == 0 || writes == 0;
+    if (quiet) begin
+      $error("a harness saw no traffic of some kind");
+    end
+    $finish;
+  end
+
+  lia_tmr_reg_check u_tmr_reg (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  lia_fast_strobe_check u_fast_strobe (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  lia_readout_link_check u_readout_link (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  lia_derand_queue_check u_derand_queue (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  lia_tap_check u_tap (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+endmodule

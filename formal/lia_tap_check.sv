@@ -1,0 +1,282 @@
+module lia_tap_check
+  import lia_reg_pkg::*;
+(
+    input logic         i_clk,
+    input logic         i_rst_n,
+    // every harness takes only the stimulus bits it needs
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [127:0] i_stim
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // state codes of the design
+  localparam logic [3:0] TEST_LOGIC_RESET = 4'h0;
+  localparam logic [3:0] RUN_TEST_IDLE = 4'h1;
+  localparam logic [3:0] SELECT_DR_SCAN = 4'h2;
+  localparam logic [3:0] CAPTURE_DR = 4'h3;
+  localparam logic [3:0] SHIFT_DR = 4'h4;
+  localparam logic [3:0] EXIT1_DR = 4'h5;
+  localparam logic [3:0] PAUSE_DR = 4'h6;
+  localparam logic [3:0] EXIT2_DR = 4'h7;
+  localparam logic [3:0] UPDATE_DR = 4'h8;
+  localparam logic [3:0] SELECT_IR_SCAN = 4'h9;
+  localparam logic [3:0] CAPTURE_IR = 4'hA;
+  localparam logic [3:0] SHIFT_IR = 4'hB;
+  localparam logic [3:0] EXIT1_IR = 4'hC;
+  localparam logic [3:0] PAUSE_IR = 4'hD;
+  localparam logic [3:0] EXIT2_IR = 4'hE;
+  localparam logic [3:0] UPDATE_IR = 4'hF;
+  localparam int COUNT_W = 6;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = COUNT_W'(LIA_DATA_LENGTH + 1);
+  localparam logic [2:0] RESET_TCKS = 3'd5;
+
+  logic [ 3:0] ref_state_r;
+  // the tdo path is not among the proved properties
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        tdo;
+  logic        tdo_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        wr_req;
+  logic [15:0] wr_addr;
+  logic [31:0] wr_data;
+  logic        rd_req;
+  logic [15:0] rd_addr;
+
+  // pins, tck high and low for at least the specified eight cycles in simulation
+  localparam logic [3:0] TCK_HOLD = 4'd8;
+
+  logic tck_r;
+  logic tck;
+  logic [3:0] tck_hold_r;
+  logic trst_n;
+
+`ifdef FORMAL
+  // the proof lets tck toggle in any cycle, which covers every legal tck
+  assign tck = i_stim[0] ? !tck_r : tck_r;
+`else
+  assign tck = (tck_hold_r >= TCK_HOLD && (i_stim[0] || i_stim[1])) ? !tck_r : tck_r;
+`endif
+  assign trst_n = |i_stim[20:5];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tck_r <= 1'b0;
+      tck_hold_r <= '0;
+    end else begin
+      tck_r <= tck;
+      tck_hold_r <= (tck != tck_r) ? 4'd1 : (tck_hold_r == TCK_HOLD) ? TCK_HOLD : tck_hold_r + 4'd1;
+    end
+  end
+
+  // shifts are mostly long, so that whole registers are shifted in simulation
+  logic tms_pin;
+  logic shifting;
+
+  assign shifting = (ref_state_r == SHIFT_DR) || (ref_state_r == SHIFT_IR);
+  assign tms_pin  = shifting ? &i_stim[25:21] : i_stim[2];
+
+  // the register bus answers a read in the cycle after the request
+  logic rd_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+    end else begin
+      rd_valid_r <= rd_req;
+    end
+  end
+
+  lia_tap u_dut (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_tck(tck),
+      .i_tms(tms_pin),
+      .i_tdi(i_stim[4]),
+      .i_trst_n(trst_n),
+      .o_tdo(tdo),
+      .o_tdo_en(tdo_en),
+      .o_wr_req(wr_req),
+      .o_wr_addr(wr_addr),
+      .o_wr_data(wr_data),
+      .o_rd_req(rd_req),
+      .o_rd_addr(rd_addr),
+      .i_rd_valid(rd_valid_r),
+      .i_rd_data(i_stim[63:32])
+  );
+
+  // pins as the controller sees them
+  logic rise;
+  logic fall;
+  logic tms;
+  logic tdi;
+  logic tap_reset;
+
+  assign rise = u_dut.rise;
+  assign fall = u_dut.fall;
+  assign tms = u_dut.tms;
+  assign tdi = u_dut.tdi;
+  assign tap_reset = !i_rst_n || !u_dut.trst_n;
+
+  // reference controller of IEEE 1149.1
+  function automatic logic [3:0] next_state(logic [3:0] state, logic tms_bit);
+    case (state)
+      TEST_LOGIC_RESET: return tms_bit ? TEST_LOGIC_RESET : RUN_TEST_IDLE;
+      RUN_TEST_IDLE: return tms_bit ? SELECT_DR_SCAN : RUN_TEST_IDLE;
+      SELECT_DR_SCAN: return tms_bit ? SELECT_IR_SCAN : CAPTURE_DR;
+      CAPTURE_DR: return tms_bit ? EXIT1_DR : SHIFT_DR;
+      SHIFT_DR: return tms_bit ? EXIT1_DR : SHIFT_DR;
+      EXIT1_DR: return tms_bit ? UPDATE_DR : PAUSE_DR;
+      PAUSE_DR: return tms_bit ? EXIT2_DR : PAUSE_DR;
+      EXIT2_DR: return tms_bit ? UPDATE_DR : SHIFT_DR;
+      UPDATE_DR: return tms_bit ? SELECT_DR_SCAN : RUN_TEST_IDLE;
+      SELECT_IR_SCAN: return tms_bit ? TEST_LOGIC_RESET : CAPTURE_IR;
+      CAPTURE_IR: return tms_bit ? EXIT1_IR : SHIFT_IR;
+      SHIFT_IR: return tms_bit ? EXIT1_IR : SHIFT_IR;
+      EXIT1_IR: return tms_bit ? UPDATE_IR : PAUSE_IR;
+      PAUSE_IR: return tms_bit ? EXIT2_IR : PAUSE_IR;
+      EXIT2_IR: return tms_bit ? UPDATE_IR : SHIFT_IR;
+      default: return tms_bit ? SELECT_DR_SCAN : RUN_TEST_IDLE;
+    endcase
+  endfunction
+
+  logic [2:0] tms_high_r;
+
+  always_ff @(posedge i_clk) begin
+    if (tap_reset) begin
+      ref_state_r <= TEST_LOGIC_RESET;
+      tms_high_r  <= '0;
+    end else if (rise) begin
+      ref_state_r <= next_state(ref_state_r, tms);
+      tms_high_r  <= !tms ? '0 : (tms_high_r == RESET_TCKS) ? RESET_TCKS : tms_high_r + 3'd1;
+    end
+  end
+
+  // bits shifted since capture, and the last bits shifted in
+  logic [COUNT_W-1:0] ir_count_r;
+  logic [COUNT_W-1:0] dr_count_r;
+  logic [LIA_IR_LENGTH-1:0] ir_bits_r;
+  logic [LIA_DATA_LENGTH-1:0] dr_bits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (tap_reset) begin
+      ir_count_r <= '0;
+      dr_count_r <= '0;
+      ir_bits_r  <= '0;
+      dr_bits_r  <= '0;
+    end else if (rise) begin
+      if (ref_state_r == CAPTURE_IR) begin
+        ir_count_r <= '0;
+      end
+      if (ref_state_r == CAPTURE_DR) begin
+        dr_count_r <= '0;
+      end
+      if (ref_state_r == SHIFT_IR) begin
+        ir_count_r <= (ir_count_r == COUNT_MAX) ? COUNT_MAX : ir_count_r + COUNT_W'(1);
+        ir_bits_r  <= {tdi, ir_bits_r[LIA_IR_LENGTH-1:1]};
+      end
+      if (ref_state_r == SHIFT_DR) begin
+        dr_count_r <= (dr_count_r == COUNT_MAX) ? COUNT_MAX : dr_count_r + COUNT_W'(1);
+        dr_bits_r  <= {tdi, dr_bits_r[LIA_DATA_LENGTH-1:1]};
+      end
+    end
+  end
+
+  // reference instruction, address and writes
+  logic [LIA_IR_LENGTH-1:0] ref_ir_r;
+  logic [15:0] ref_address_r;
+  logic ref_wr_req_r;
+  logic [15:0] ref_wr_addr_r;
+  logic [31:0] ref_wr_data_r;
+  logic update_dr;
+  logic ref_write;
+  logic ref_read;
+  logic ref_increment;
+
+  assign update_dr = fall && ref_state_r == UPDATE_DR;
+  assign ref_write = (ref_ir_r == LIA_IR_WRITE) || (ref_ir_r == LIA_IR_WRITE_INC);
+  assign ref_read = (ref_ir_r == LIA_IR_READ) || (ref_ir_r == LIA_IR_READ_INC);
+  assign ref_increment = (ref_ir_r == LIA_IR_WRITE_INC) || (ref_ir_r == LIA_IR_READ_INC);
+
+  always_ff @(posedge i_clk) begin
+    if (tap_reset || ref_state_r == TEST_LOGIC_RESET) begin
+      ref_ir_r <= LIA_IR_IDCODE;
+    end else if (fall && ref_state_r == UPDATE_IR && ir_count_r >= COUNT_W'(LIA_IR_LENGTH)) begin
+      ref_ir_r <= ir_bits_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_address_r <= '0;
+      ref_wr_req_r  <= 1'b0;
+      ref_wr_addr_r <= '0;
+      ref_wr_data_r <= '0;
+    end else begin
+      ref_wr_req_r <= 1'b0;
+      if (rise && !tap_reset && ref_state_r == CAPTURE_DR && ref_read && ref_increment) begin
+        ref_address_r <= ref_address_r + 16'd1;
+      end
+      if (update_dr && ref_ir_r == LIA_IR_ADDRESS && dr_count_r >= COUNT_W'(LIA_ADDRESS_LENGTH)) begin
+        ref_address_r <= dr_bits_r[31:16];
+      end
+      if (update_dr && ref_write && dr_count_r >= COUNT_W'(LIA_DATA_LENGTH)) begin
+        ref_wr_req_r  <= 1'b1;
+        ref_wr_addr_r <= ref_address_r;
+        ref_wr_data_r <= dr_bits_r;
+        if (ref_increment) begin
+          ref_address_r <= ref_address_r + 16'd1;
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (started_r && i_rst_n) begin
+      assert (u_dut.state_r == ref_state_r);
+      if (tms_high_r == RESET_TCKS) begin
+        assert (u_dut.state_r == TEST_LOGIC_RESET);
+      end
+      assert (u_dut.ir_r == ref_ir_r);
+      assert (rd_addr == ref_address_r);
+      assert (wr_req == ref_wr_req_r);
+      if (wr_req) begin
+        assert (wr_addr == ref_wr_addr_r && wr_data == ref_wr_data_r);
+      end
+    end
+  end
+`else
+  a_state_follows_standard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.state_r == ref_state_r);
+
+  a_five_tms_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tms_high_r == RESET_TCKS |-> u_dut.state_r == TEST_LOGIC_RESET);
+
+  a_instruction_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.ir_r == ref_ir_r);
+
+  a_address_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_addr == ref_address_r);
+
+  a_write_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_req == ref_wr_req_r);
+
+  a_write_contents :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_req |-> wr_addr == ref_wr_addr_r && wr_data == ref_wr_data_r);
+`endif
+
+endmodule

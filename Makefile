@@ -54,3 +54,9 @@ synth:
 
 include formal/formal.mk
 include dv/coverage/coverage.mk
+
+# deliberate test bugs of dv/mutants/mutants.tsv, each in a copy of the RTL
+.PHONY: mutants
+mutants:
+	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/mutants/run.py --build $(abspath $(BUILD))/mutants \
+	  --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS)

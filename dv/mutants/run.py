@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the project and run its tests.
+
+A mutant is killed when one of its tests runs and fails (a FAILED line, a failed
+assertion or the cycle watchdog). A copy that does not build, or a run that
+reaches its wall-clock limit, kills nothing.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from run_tests import read_list, run_one  # noqa: E402
+
+TEST_LINE = re.compile(r"^TEST \S+ (PASSED|FAILED)", re.M)
+
+
+def read_table(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            if line.strip() and not line.startswith(("#", "id\t")):
+                fields = line.rstrip("\n").split("\t")
+                rows.append(dict(zip(["id", "unit", "class", "file", "line", "old", "new", "test"], fields)))
+    return rows
+
+
+def read_waivers(path):
+    waivers = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    name, _, reason = line.strip().partition(" ")
+                    waivers[name] = reason.strip()
+    return waivers
+
+
+def prepare(row, root, build):
+    copy = os.path.join(build, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(os.path.join(root, folder), os.path.join(copy, folder))
+    os.makedirs(os.path.join(copy, "logs"))
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return None
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return copy
+
+
+def run_mutant(row, root, build, template, runs, filelists, duts, timeout):
+    copy = prepare(row, root, build)
+    if copy is None:
+        return row["id"], "line gone", ""
+    top, _, pattern = row["test"].partition(":")
+    selected = [r for r in runs if r[0] == top and re.search(pattern, r[1])]
+    if not selected:
+        return row["id"], "no test", row["test"]
+    built = False
+    cwd = os.getcwd()
+    for top_name, test, seed, args in selected:
+        os.chdir(copy)
+        try:
+            name, status, reason, _, _ = run_one(
+                template, filelists, duts, os.path.join(copy, "logs"), top_name, test, seed, args, timeout
+            )
+        finally:
+            os.chdir(cwd)
+        log = os.path.join(copy, "logs", f"{top_name}.{name}.log")
+        with open(log) as handle:
+            ran = TEST_LINE.search(handle.read()) is not None
+        built = built or ran
+        if status == "FAILED" and ran:
+            return row["id"], "killed", f"{top_name} {name}"
+    return row["id"], "survived" if built else "not built", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
+    parser.add_argument("--list", default="dv/tests/tests.lst")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--filelist", action="append", default=[])
+    parser.add_argument("--dut", action="append", default=[])
+    parser.add_argument("--units", default="", help="regular expression on units to run")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    options = parser.parse_args()
+
+    template = os.environ.get("LIA_SIM_TEMPLATE")
+    if not template:
+        sys.exit("LIA_SIM_TEMPLATE is not set")
+    root = os.getcwd()
+    build = os.path.abspath(options.build)
+    os.makedirs(build, exist_ok=True)
+    filelists = dict(item.split("=", 1) for item in options.filelist)
+    duts = dict(item.split("=", 1) for item in options.dut)
+    runs = read_list(options.list)
+    rows = [r for r in read_table(options.table) if re.search(options.units, r["unit"])]
+    waivers = read_waivers(options.waivers)
+    if len(waivers) > 2:
+        sys.exit("at most two mutants may be waived")
+
+    results = {}
+    with concurrent.futures.ProcessPoolExecutor(options.jobs) as pool:
+        jobs = [
+            pool.submit(run_mutant, row, root, build, template, runs, filelists, duts, options.timeout)
+            for row in rows
+        ]
+        for job in jobs:
+            ident, status, detail = job.result()
+            results[ident] = status
+            print(f"{ident} {status} {detail}".rstrip(), flush=True)
+
+    killed = sum(1 for s in results.values() if s == "killed")
+    survivors = [i for i, s in results.items() if s == "survived"]
+    unwaived = [i for i in survivors if i not in waivers]
+    for ident in survivors:
+        if ident in waivers:
+            print(f"{ident} survived, waived: {waivers[ident]}")
+    other = len(results) - killed - len(survivors)
+    print(f"{other} mutants did not build or lost their line")
+    print(f"{killed} passed, {len(unwaived)} failed")
+    return 1 if unwaived else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

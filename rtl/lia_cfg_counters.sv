@@ -51,6 +51,15 @@ module lia_cfg_counters
   logic [NUM_STROBES-1:0] glitch_r;
   logic [NUM_STROBES-1:0] too_wide_r;
 
+  // A correction reaches its counter three cycles after it happens, so the clear of CNT_UPSET is
+  // delayed alike and removes exactly the corrections up to and including the cycle of the write.
+  localparam int UPSET_DELAY = 3;
+  logic [UPSET_DELAY-1:0] upset_clear_r;
+  // offsets without a counter leave their clears unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_OFFSETS-1:0] counter_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // event inputs registered at the unit boundary
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -88,6 +97,19 @@ module lia_cfg_counters
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upset_clear_r <= '0;
+    end else begin
+      upset_clear_r <= {upset_clear_r[UPSET_DELAY-2:0], clear[UPSET]};
+    end
+  end
+
+  always_comb begin
+    counter_clear = clear;
+    counter_clear[UPSET] = upset_clear_r[UPSET_DELAY-1];
+  end
+
   // increments by address offset
   always_comb begin
     inc = '0;
@@ -114,7 +136,7 @@ module lia_cfg_counters
       ) u_counter (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
-          .i_clear(clear[offset]),
+          .i_clear(counter_clear[offset]),
           .i_inc  (inc[offset]),
           .o_count(o_counts[offset])
       );

@@ -65,9 +65,12 @@ gives their number.
    * - Event comparison
      - Every event equals the model's event word by word, and the number of events equals the model's.
    * - One event per L1A
-     - Event ``i`` carries the number and the BXN of the ``i``-th L1A notice of the fast-control model.
+     - Event ``i`` carries the number and the BXN of the L1A notice that the readout model gave it, the
+       notices of the fast-control model come in order, and the notices passed over since the previous
+       event are lost L1As, which the event flags as lost.
    * - Masked channels
-     - No frame holds a hit on a channel that ``HOT_MASK`` or ``mask_all`` masked in the bin's BX.
+     - No frame holds a hit on a channel that ``HOT_MASK``, ``mask_all`` or the automatic mask of the
+       model masked in the bin's BX.
    * - Phase
      - ``o_bx_strobe`` is high exactly in phase 0 and throughout reset.
    * - Reset
@@ -105,8 +108,8 @@ Fast-control and configuration tests
        bounced and too-wide pulses, a low gap of exactly the minimum width. CNT_GLITCH, CNT_TOO_WIDE,
        CNT_L1A and CNT_BX0_ERROR against the model.
    * - ``fast_two_l1a_one_bx``
-     - Two L1As accepted in one BX (bounce with a low gap of the minimum width). One event, counter
-       advanced per accepted L1A.
+     - Two L1As accepted in one BX (bounce with a low gap of the minimum width), four times. One event
+       and one L1A number per BX, CNT_L1A counts both strobes.
    * - ``fast_strobe_phases``
      - L1As accepted at each of the eight samples of the BX at the default ``L + P``, at the minimum
        (``L + P = 6``) and at the maximum (``L + P = 511``, 32 bins). Every event against the model.
@@ -131,8 +134,8 @@ Fast-control and configuration tests
        for unused codes, pause states inside scans, every arc of the TAP state machine.
    * - ``cfg_registers``
      - Reset value of every RW register and ID, STATUS after reset, unused addresses read zero, random
-       values written to every RW register and read back, writes to read-only and unused addresses
-       ignored, block access with WRITE_INC and READ_INC.
+       values written to every RW register with WRITE_INC and read back with READ_INC, writes to
+       read-only and unused addresses ignored, single WRITE and READ of the registers below 0x0100.
    * - ``cfg_header``
      - Every value of the register header equals the register package's, neither has a name the other
        lacks, and the addresses and writable fields agree with the register map of the model.
@@ -150,6 +153,17 @@ Fast-control and configuration tests
      - One copy of TRIG_CTRL, ORBIT and SCRATCH inverted in one bit for one cycle by a force in traffic.
        Corrected within a cycle, CNT_UPSET counts 3, the upset flag reaches STATUS and the headers, clears
        by COMMAND bit 2, and no LCT or event changes.
+   * - ``cfg_tmr_control``
+     - One copy of the phase counter, the BX counter, the L1A counter, the event queue state (every
+       bit) and 16 automatic mask bits inverted for one cycle in traffic. Each copy agrees again in the
+       next cycle, CNT_UPSET stays zero, the upset flag stays clear, and every LCT and event equals the
+       model's.
+   * - ``cfg_tmr_write_scrub``
+     - A SCRATCH copy inverted in the last cycle before a SCRATCH write takes effect, three times. All
+       copies hold the written value in the next cycle and CNT_UPSET stays zero.
+   * - ``cfg_counter_clear_increment``
+     - A SCRATCH copy inverted in the last cycle before a clear of CNT_UPSET takes effect, so that the
+       correction meets the clear. CNT_UPSET reads zero afterwards, and a later correction counts one.
    * - ``cfg_counters``
      - Every counter cleared, then a mixed run with noise, hot, stuck and chattering channels, glitches
        and too-wide strobes. Every counter and the AUTOMASK registers against the model, then cleared.
@@ -163,38 +177,84 @@ Fast-control and configuration tests
 Cover points
 ------------
 
-The following points must each be reached at least once by the test list. They are reached by the
-directed tests named beside them. Covergroups that count them are not yet written, so they are not
-measured.
+The cover points are written in ``lia_tb_cover.svh`` as cover properties and covergroups with plain
+coverpoints and crosses. They watch the pins and the state of the scoreboard's models, and Verilator
+counts them when the test list runs under ``make coverage``. A point that no run reaches fails that
+target. The tests named beside each point are those written to reach it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 30 36 34
 
    * - Cover point
-     - Reached by
-   * - L1A accepted at each sample 0 to 7 of the BX
+     - Condition
+     - Aimed at by
+   * - ``cg_l1a_phase``
+     - An L1A accepted at each sample 0 to 7 of the BX
      - ``fast_strobe_phases``
-   * - Each strobe: glitch, accepted, bounced, too wide
-     - ``fast_pulse_shapes``
-   * - L1As on consecutive BX, up to five
+   * - ``cg_l1a_burst``
+     - Runs of 2, 3, 4 and 5 BX with an L1A
      - ``fast_consecutive_l1a``
-   * - Resync and L1A in one BX, BC reset and BX0 in one BX
+   * - ``l1a_consecutive_bx``
+     - L1As in two consecutive BX
+     - ``fast_consecutive_l1a``
+   * - ``l1a_two_in_one_bx``
+     - Two L1As accepted in one BX
+     - ``fast_two_l1a_one_bx``
+   * - ``cg_strobe``
+     - Each strobe accepted, as a glitch and too wide
+     - ``fast_pulse_shapes``
+   * - ``resync_and_l1a_one_bx``, ``bc_reset_and_bx0_one_bx``
+     - The two strobes dated to one BX
      - ``fast_bc_reset_resync``
-   * - BX0 match, mismatch, stray, realignment
-     - ``fast_bx0_error``, ``fast_stray_bx0``, ``fast_slip``
-   * - BXN wrap, L1A counter wrap
+   * - ``bx0_error``, ``auto_resync_realignment``
+     - A BX0 error counted, a realignment by automatic resync
+     - ``fast_bx0_error``, ``fast_slip``
+   * - ``bxn_wrap``, ``l1a_number_wrap``
+     - BXN returning to 0 at the orbit length, an L1A numbered 2^24 - 1
      - ``fast_orbit_offsets``
-   * - Every TAP state and arc, every instruction code class
+   * - ``l1a_in_bx_zero``, ``tck_edge_first_cycle``
+     - An L1A accepted in BX 0, a rising TCK in the first cycle after a reset
+     - ``fast_reset_strobes``, ``cfg_first_cycle``
+   * - ``overflow_event``, ``lost_l1a``
+     - An event with the overflow flag, an event with the lost flag
+     - ``readout_derand_full``, ``readout_queue_full``
+   * - ``busy_high``, ``link_stalled_valid``, ``link_stalled_busy``
+     - ``o_busy`` high, ``o_daq_valid`` high with ``i_daq_ready`` low, both with ``o_busy`` high
+     - ``readout_derand_full``, ``readout_random_ready``
+   * - ``lct_first_key``, ``lct_last_key``
+     - A valid LCT on key 0 and on key NWG - 1
+     - ``trig_edges``
+   * - ``cg_seam``
+     - A valid LCT with a key within two wire groups of each slice seam
+     - ``trig_edges``
+   * - ``ghost_pair_same_bx``, ``ghost_pair_next_bx``
+     - Two keys within the ghost distance pre-trigger in one BX, or in consecutive BX
+     - ``trig_ghosts``
+   * - ``drift_delay0_lct``, ``drift_delay15_lct``
+     - A valid LCT while the drift delay is 0, and while it is 15
+     - ``trig_drift0``, ``trig_drift15``
+   * - ``cg_dump_mode``
+     - A data event in each dump mode 0 to 3
+     - ``readout_dump_modes``
+   * - ``cg_inject_mode``
+     - The injector fired in each of its three modes
+     - ``trig_inject``
+   * - ``cg_tap_arc``, ``cg_ir_code``
+     - Every arc of the TAP state machine, every instruction and the unused codes committed
      - ``cfg_idcode_bypass``
-   * - Every RW register written and read
-     - ``cfg_registers``
-   * - Upset corrected in a configuration register
+   * - ``tms_reset_in_shift_dr``, ``bypass_chain_write``
+     - Five TCK with TMS high leaving Shift-DR, a write committed with BYPASS devices in the chain
+     - ``cfg_tms_reset_mid_write``, ``cfg_chain``
+   * - ``upset_corrected``
+     - A configuration copy corrected
      - ``cfg_tmr_force``
-   * - Spy trigger modes next LCT and BXN match
+   * - ``spy_done``, ``cg_spy_trigger``
+     - STATUS or SPY_STATUS read with the spy done, under the next-LCT and the BXN-match trigger
      - ``cfg_spy``
-   * - Strobe, TCK edge and L1A in cycle 0 after reset
-     - ``fast_reset_strobes``, ``cfg_first_cycle``, ``reset_mid_traffic``
+
+Every RW register written and read is not a cover point, because ``cfg_registers`` reads back each
+address by name and fails on any mismatch.
 
 Design-review cases
 -------------------
@@ -230,11 +290,39 @@ Design-review cases
    * - DR-12
      - ``trig_lockout``
 
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case of the specification
+     - Test
+   * - L1A and resync dated to one BX
+     - ``fast_bc_reset_resync``
+   * - BC reset and BX0 dated to one BX
+     - ``fast_bc_reset_resync``
+   * - Register write and scrub in one cycle
+     - ``cfg_tmr_write_scrub``
+   * - Counter clear and increment in one cycle
+     - ``cfg_counter_clear_increment``
+   * - Last word of an event and an L1A in one cycle
+     - ``tb_match release_at_notice``
+
+The two triplication cases place the upset in the last cycle before the BX boundary at which the write
+takes effect. The tests first shift the TAP so that Update-DR falls in phase 1, seven cycles before
+that boundary, and every TCK period then lasts exactly two BX. The placement is checked against the
+copies of the written register.
+
 Known limits
 ------------
 
-The apply time of a register write is known to the model within one BX only, as described above. Two
-L1As accepted in one BX are a case that the specification does not settle (one notice, but the counter
-rule names every accepted L1A), and ``fast_two_l1a_one_bx`` fails until it does. The random L1A source
-of the tests keeps L1As two BX apart so that other tests do not meet that case. The hit ring's contents
+The apply time of a register write is known to the model within one BX only, as described above. The
+random L1A source of the tests keeps L1As two BX apart, so that only ``fast_two_l1a_one_bx`` meets two
+L1As in one BX. ``cfg_counter_clear_increment`` fails: CNT_UPSET reads 1 after a correction in the cycle
+of its clear. The upsets of ``cfg_tmr_control`` and the same-cycle tests force copies by hierarchical
+name, so they follow the instance names of the design. The runs of the reduced build pass
+``+define+LIA_NUM_SLICES=2`` to the simulator, and a coverage build does not see it, so under
+``make coverage`` they run at full size. The hit ring's contents
 for bins before cycle 0 are not specified, and ``fast_reset_strobes`` expects them to read as zero.

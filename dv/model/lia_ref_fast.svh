@@ -20,10 +20,13 @@ class lia_ref_fast;
   protected bit candidate_valid;
   protected int candidate_bx;
 
-  // finished records and the BX of every L1A notice in order; two L1As accepted in one BX give one
-  // notice but advance the counter twice
+  // finished records and the BX of every L1A notice in order; two L1As accepted in one BX act once,
+  // as one notice and one count of the L1A counter, but both count as accepted
   lia_ref_bx_t records[int];
   int l1a_bx[$];
+
+  // samples of the BX at which L1As were accepted, by BX
+  bit [7:0] l1a_phases[int];
 
   // counts for counter checks
   int accepted[NUM_STROBES];
@@ -56,6 +59,7 @@ class lia_ref_fast;
     candidate_bx = 0;
     records.delete();
     l1a_bx.delete();
+    l1a_phases.delete();
     bx0_errors   = 0;
     realignments = 0;
   endfunction
@@ -108,6 +112,7 @@ class lia_ref_fast;
           wide_flagged[i] = 0;
           accepted[i]++;
           accepted_in_bx[i]++;
+          if (i == lia_pkg::STROBE_L1A) note_l1a_phase();
         end
       end else begin
         if (high_run[i] > 0) glitch[i]++;
@@ -130,6 +135,13 @@ class lia_ref_fast;
         end
       end
     end
+  endfunction
+
+  protected function void note_l1a_phase();
+    int m = last_cycle / 8;
+    bit [7:0] phases = l1a_phases.exists(m) ? l1a_phases[m] : '0;
+    phases[last_cycle%8] = 1'b1;
+    l1a_phases[m] = phases;
   endfunction
 
   // resync first, then BC reset, then the BX0 check, then the L1A number
@@ -177,7 +189,7 @@ class lia_ref_fast;
     rec.l1a_number = 0;
     if (rec.l1a) begin
       rec.l1a_number = l1a_counter;
-      l1a_counter = (l1a_counter + accepted_in_bx[lia_pkg::STROBE_L1A]) % L1A_MODULUS;
+      l1a_counter = (l1a_counter + 1) % L1A_MODULUS;
       l1a_bx.push_back(m);
     end
 

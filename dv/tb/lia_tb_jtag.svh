@@ -75,6 +75,20 @@ class lia_tb_jtag;
   // committed writes, taken by the scoreboard
   write_t writes[$];
 
+  // tallies for the cover points
+  int rising_edges = 0;
+  tap_state_e arc_state = TLR;
+  bit arc_tms = 0;
+  int ir_commits = 0;
+  bit [3:0] ir_committed = IR_IDCODE;
+  int chain_writes = 0;
+  int first_cycle_edges = 0;
+  int shift_dr_resets = 0;
+  bit tms_run_from_shift_dr = 0;
+  int reads = 0;
+  int last_read_addr = -1;
+  bit [31:0] last_read_data = '0;
+
   function new();
     tck = 0;
     tms = 1;
@@ -190,8 +204,18 @@ class lia_tb_jtag;
         end
         default: ;
       endcase
+      rising_edges++;
+      arc_state = dut_state;
+      arc_tms   = tms_bit;
+      if (release_edge || trst_release_edge) first_cycle_edges++;
+      if (!tms_bit) tms_run_from_shift_dr = 0;
+      else if (dut_state == SH_DR) tms_run_from_shift_dr = 1;
       dut_state = next_state(dut_state, tms_bit);
-      if (dut_state == TLR) dut_ir = IR_IDCODE;
+      if (dut_state == TLR) begin
+        if (tms_run_from_shift_dr && arc_state == SEL_IR) shift_dr_resets++;
+        tms_run_from_shift_dr = 0;
+        dut_ir = IR_IDCODE;
+      end
     end
     return chain_tdo;
   endfunction
@@ -205,7 +229,11 @@ class lia_tb_jtag;
       else if (chain_state == SH_DR) device_tdo[d] = device_bypass[d];
     end
     if (!trst_n || !block_rst_n) return;
-    if (dut_state == UPD_IR && dut_shift_count >= 4) dut_ir = dut_ir_shift;
+    if (dut_state == UPD_IR && dut_shift_count >= 4) begin
+      dut_ir = dut_ir_shift;
+      ir_committed = dut_ir_shift;
+      ir_commits++;
+    end
     if (dut_state == UPD_DR) begin
       int length = dr_length(dut_ir);
       bit [31:0] value = dut_dr_shift >> (32 - length);
@@ -218,6 +246,7 @@ class lia_tb_jtag;
             entry.data = value;
             entry.at_cycle = block_cycle;
             writes.push_back(entry);
+            if (total > 0) chain_writes++;
             if (dut_ir == IR_WRITE_INC) dut_addr++;
           end
           default: ;
@@ -361,6 +390,23 @@ class lia_tb_jtag;
     scan_dr(16, addr, unused);
     scan_ir(IR_READ, captured);
     scan_dr(32, '0, data);
+    note_read(addr, data);
+  endtask
+
+  function void note_read(int addr, bit [31:0] data);
+    reads++;
+    last_read_addr = addr;
+    last_read_data = data;
+  endfunction
+
+  // consecutive words through WRITE_INC, one instruction scan
+  task reg_write_block(int addr, bit [31:0] data[$]);
+    bit [ 3:0] captured;
+    bit [31:0] unused;
+    scan_ir(IR_ADDRESS, captured);
+    scan_dr(16, addr, unused);
+    scan_ir(IR_WRITE_INC, captured);
+    foreach (data[i]) scan_dr(32, data[i], unused);
   endtask
 
   // consecutive words through READ_INC, one instruction scan
@@ -374,6 +420,7 @@ class lia_tb_jtag;
     for (int i = 0; i < count; i++) begin
       scan_dr(32, '0, word);
       data.push_back(word);
+      note_read(addr + i, word);
     end
   endtask
 

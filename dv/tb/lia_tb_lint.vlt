@@ -18,3 +18,6 @@ lint_off -rule UNUSEDPARAM -file "*dv/model/lia_ref_regs.svh"
 
 // the testbench module copies the block's outputs into the JTAG driver's fields every cycle
 lint_off -rule UNDRIVEN -file "*dv/tb/lia_tb_jtag.svh"
+
+// the upset tests force one copy of a voted register from the testbench
+lint_off -rule MULTIDRIVEN -file "*rtl/lia_tmr_copy.sv" -match "*copy_r*"

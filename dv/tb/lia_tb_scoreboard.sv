@@ -59,6 +59,11 @@ module lia_tb_scoreboard
   int event_words_compared = 0;
   int upset_corrections = 0;
   int upset_changes[$];
+  int invariants_checked = 0;
+  int notice_next = 0;
+
+  // automatic mask for each BX, kept only where a bit is set
+  bit [MAX_CHANNELS-1:0] automask_at[int];
 
   // counter baselines at the last clear
   int counter_base[int];
@@ -72,6 +77,8 @@ module lia_tb_scoreboard
   int masked_checked = 0;
   int event_order_checked = 0;
   int reset_cycles_seen = 0;
+  int last_write_bx = -1;
+  int last_write_cycle = -1;
 
   initial begin
     cfg = new(NUM_SLICES);
@@ -108,6 +115,11 @@ module lia_tb_scoreboard
     readout_next = 0;
     dut_events.delete();
     events_compared = 0;
+    invariants_checked = 0;
+    notice_next = 0;
+    automask_at.delete();
+    last_write_bx = -1;
+    last_write_cycle = -1;
     upset_changes.delete();
     guard_from = -1;
     guard_to   = -1;
@@ -132,6 +144,8 @@ module lia_tb_scoreboard
     entry.addr = addr;
     entry.data = data;
     scheduled[bx].push_back(entry);
+    last_write_bx = bx;
+    last_write_cycle = at_cycle;
     if (affects_trigger(addr)) begin
       int from = bx - GUARD_BEFORE;
       int to = bx + GUARD_AFTER;
@@ -207,6 +221,9 @@ module lia_tb_scoreboard
     readout.cfg = in_effect.cfg;
     readout.step_bx(bx, hits, word, records[bx], upset_at(8 * bx + 12));
     if (lct_by_pretrig.exists(bx - 1100)) lct_by_pretrig.delete(bx - 1100);
+    if (trigger.automask_for_bx.exists(bx) && trigger.automask_for_bx[bx] != '0)
+      automask_at[bx] = trigger.automask_for_bx[bx];
+    if (automask_at.exists(bx - 4096)) automask_at.delete(bx - 4096);
   endfunction
 
   function automatic void compare_lcts();
@@ -253,9 +270,16 @@ module lia_tb_scoreboard
     end
   endfunction
 
-  // one event per L1A in order with its BXN; no masked channel in any frame
+  function automatic bit masked_at(int bx, lia_ref_cfg in_effect, int channel);
+    if (in_effect.cfg.mask_all || in_effect.hot_mask[channel]) return 1;
+    return automask_at.exists(bx) && automask_at[bx][channel];
+  endfunction
+
+  // Event i belongs to the L1A that the readout model gave it. The L1A notices of the fast model
+  // that it passes over are lost ones, so the event must carry the lost flag exactly then.
   function automatic void check_event_invariants(int index, bit [31:0] words[$]);
     int l1a_bx;
+    int skipped = 0;
     lia_ref_cfg in_effect;
     int pre_bins;
     int latency;
@@ -265,12 +289,19 @@ module lia_tb_scoreboard
       fail($sformatf("event %0d has %0d words", index, words.size()));
       return;
     end
-    if (index >= fast.l1a_bx.size()) begin
-      fail($sformatf("event %0d without an L1A", index));
+    l1a_bx = readout.info[index].l1a_bx;
+    while (notice_next < fast.l1a_bx.size() && fast.l1a_bx[notice_next] != l1a_bx) begin
+      notice_next++;
+      skipped++;
+    end
+    if (notice_next >= fast.l1a_bx.size()) begin
+      fail($sformatf("event %0d for BX %0d matches no later L1A notice", index, l1a_bx));
       return;
     end
-    l1a_bx = fast.l1a_bx[index];
+    notice_next++;
     event_order_checked++;
+    if (words[2][1] !== (skipped > 0))
+      fail($sformatf("event %0d H2 %08x after %0d lost L1As", index, words[2], skipped));
     if (words[0] !== {4'hA, 4'h0, 24'(records[l1a_bx].l1a_number)})
       fail($sformatf(
            "event %0d H0 %08x, L1A of BX %0d has number %0d",
@@ -307,7 +338,7 @@ module lia_tb_scoreboard
             int channel = 96 * s + 32 * k + b;
             if (!data[b]) continue;
             masked_checked++;
-            if (bin_cfg.cfg.mask_all || bin_cfg.hot_mask[channel])
+            if (masked_at(bin_bx, bin_cfg, channel))
               fail($sformatf(
                    "event %0d bin BX %0d has a hit on masked channel %0d", index, bin_bx, channel));
           end
@@ -343,7 +374,15 @@ module lia_tb_scoreboard
   function automatic void event_received(bit [31:0] words[$], int at_cycle);
     dut_events.push_back(words);
     readout.event_done(at_cycle);
-    check_event_invariants(dut_events.size() - 1, words);
+    check_invariants();
+  endfunction
+
+  // invariants of each received event once the readout model has created it
+  function automatic void check_invariants();
+    while (invariants_checked < dut_events.size() && invariants_checked < readout.info.size()) begin
+      check_event_invariants(invariants_checked, dut_events[invariants_checked]);
+      invariants_checked++;
+    end
   endfunction
 
   always @(posedge i_clk) begin
@@ -400,6 +439,7 @@ module lia_tb_scoreboard
       end
       compare_lcts();
       compare_events();
+      check_invariants();
     end
   end
 
@@ -408,6 +448,10 @@ module lia_tb_scoreboard
     int model_events = 0;
     foreach (readout.events[i]) if (readout.events[i].size() > 0) model_events++;
     compare_events();
+    check_invariants();
+    if (invariants_checked != dut_events.size())
+      fail($sformatf(
+           "invariants checked on %0d of %0d events", invariants_checked, dut_events.size()));
     if (dut_events.size() != model_events)
       fail($sformatf("%0d events received, model expects %0d", dut_events.size(), model_events));
     if (dut_events.size() != fast.l1a_bx.size() - readout.count_lost)

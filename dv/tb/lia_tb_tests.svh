@@ -209,16 +209,24 @@ task automatic test_fast_pulse_shapes();
   finish_test(1, 1);
 endtask
 
-// two L1As accepted in one BX: one notice, the counter advanced for each
+// two L1As accepted in one BX act once, and CNT_L1A counts both
 task automatic test_fast_two_l1a_one_bx();
   chamber.noise_on = 1;
   traffic(30, 20, 0);
   for (int i = 0; i < 4; i++) begin
-    strobes.bounced(STROBE_L1A, 8 * (current_bx() + 3), 2, 2, 2);
+    strobes.bounced(STROBE_L1A, 8 * (current_bx() + 3) + (i % 2), 2, 2, 2);
     traffic(20, 20, 0);
   end
   l1a_at(current_bx() + 3, 3);
   drain();
+  check(u_sb.fast.l1a_count() == 9, $sformatf("model accepted %0d L1As", u_sb.fast.l1a_count()));
+  check(u_sb.fast.l1a_bx.size() == 5, $sformatf("model has %0d L1A notices", u_sb.fast.l1a_bx.size()
+        ));
+  check(u_sb.dut_events.size() == 5 && u_sb.dut_events[4][0] === 32'hA000_0004, $sformatf(
+        "%0d events, the last one numbered %08x",
+        u_sb.dut_events.size(),
+        (u_sb.dut_events.size() > 0) ? u_sb.dut_events[$][0] : 32'h0
+        ));
   expect_counter(u_sb.regs.ADDR_CNT_L1A);
   finish_test(1, 1);
 endtask
@@ -422,6 +430,46 @@ task automatic test_cfg_idcode_bypass();
   finish_test();
 endtask
 
+// runs of consecutive addresses, as first address and length
+function automatic void address_runs(int addrs[$], ref int firsts[$], ref int lengths[$]);
+  firsts.delete();
+  lengths.delete();
+  foreach (addrs[i]) begin
+    if (i > 0 && addrs[i] == addrs[i-1] + 1) lengths[$]++;
+    else begin
+      firsts.push_back(addrs[i]);
+      lengths.push_back(1);
+    end
+  end
+endfunction
+
+task automatic write_random_blocks(int addrs[$]);
+  int firsts [$];
+  int lengths[$];
+  address_runs(addrs, firsts, lengths);
+  foreach (firsts[r]) begin
+    bit [31:0] data[$];
+    for (int w = 0; w < lengths[r]; w++) data.push_back($urandom());
+    u_jtag.reg_write_block(firsts[r], data);
+  end
+endtask
+
+task automatic expect_config_blocks(int addrs[$]);
+  int firsts [$];
+  int lengths[$];
+  address_runs(addrs, firsts, lengths);
+  foreach (firsts[r]) begin
+    bit [31:0] data[$];
+    u_jtag.reg_read_block(firsts[r], lengths[r], data);
+    foreach (data[w]) begin
+      bit [31:0] expected;
+      void'(u_sb.regs.known_value(firsts[r] + w, expected));
+      check(data[w] === expected, $sformatf(
+            "%s block read %08x, expected %08x", u_sb.regs.name(firsts[r] + w), data[w], expected));
+    end
+  end
+endtask
+
 // reset values, every register written and read back, read-only and unused addresses
 task automatic test_cfg_registers();
   int addrs[$];
@@ -446,19 +494,18 @@ task automatic test_cfg_registers();
       'h7FFF,
       'hFFFF
   };
-  bit [31:0] data[$];
   bit [31:0] status;
   u_sb.regs.rw_addresses(addrs);
   expect_config(u_sb.regs.ADDR_ID);
-  foreach (addrs[i]) expect_config(addrs[i]);
+  expect_config_blocks(addrs);
   read_reg(u_sb.regs.ADDR_STATUS, status);
   check(status === 32'h0, $sformatf("STATUS after reset %08x", status));
   foreach (unused[i]) expect_reg(unused[i], '0);
 
-  // random values everywhere, then read back
-  foreach (addrs[i]) u_jtag.reg_write(addrs[i], $urandom());
+  // random values everywhere through WRITE_INC, then read back through READ_INC
+  write_random_blocks(addrs);
   wait_bx(3);
-  foreach (addrs[i]) expect_config(addrs[i]);
+  expect_config_blocks(addrs);
 
   // writes to read-only and unused addresses change nothing
   u_jtag.reg_write(u_sb.regs.ADDR_ID, 32'hFFFF_FFFF);
@@ -468,19 +515,13 @@ task automatic test_cfg_registers();
   wait_bx(3);
   expect_config(u_sb.regs.ADDR_ID);
   foreach (unused[i]) expect_reg(unused[i], '0);
-  foreach (addrs[i]) expect_config(addrs[i]);
+  expect_config_blocks(addrs);
 
-  // block access with WRITE_INC and READ_INC
-  for (int w = 0; w < 3 * NUM_SLICES; w++)
-    u_jtag.reg_write(u_sb.regs.ADDR_INJECT_PATTERN + w, $urandom(), w > 0);
+  // single WRITE and READ of every register below the arrays
+  foreach (addrs[i])
+    if (addrs[i] < u_sb.regs.ADDR_PHASE_DELAY) u_jtag.reg_write(addrs[i], $urandom());
   wait_bx(3);
-  u_jtag.reg_read_block(u_sb.regs.ADDR_INJECT_PATTERN, 3 * NUM_SLICES, data);
-  foreach (data[w]) begin
-    bit [31:0] expected;
-    void'(u_sb.regs.known_value(u_sb.regs.ADDR_INJECT_PATTERN + w, expected));
-    check(data[w] === expected, $sformatf(
-          "INJECT_PATTERN[%0d] block read %08x, expected %08x", w, data[w], expected));
-  end
+  foreach (addrs[i]) if (addrs[i] < u_sb.regs.ADDR_PHASE_DELAY) expect_config(addrs[i]);
   finish_test();
 endtask
 
@@ -1111,7 +1152,17 @@ endtask
       release path; \
     end
 
-logic [31:0] upset_value;
+logic [MAX_CHANNELS-1:0] upset_value;
+
+`define LIA_TB_UPSET_ANY(path, width, copy, bit_index, cycle_var) \
+    case (copy) \
+      0: `LIA_TB_UPSET(path.u_copy_a.copy_r, width, bit_index, cycle_var) \
+      1: `LIA_TB_UPSET(path.u_copy_b.copy_r, width, bit_index, cycle_var) \
+      default: `LIA_TB_UPSET(path.u_copy_c.copy_r, width, bit_index, cycle_var) \
+    endcase
+
+`define LIA_TB_COPIES_AGREE(path) \
+    (path.u_copy_a.copy_r === path.u_copy_b.copy_r && path.u_copy_b.copy_r === path.u_copy_c.copy_r)
 
 task automatic test_cfg_tmr_force();
   bit [31:0] status;
@@ -1160,6 +1211,175 @@ task automatic test_cfg_tmr_force();
   finish_test(1, 1);
 endtask
 
+// one copy of triplicated control state upset for one cycle: corrected, not counted, no effect
+task automatic upset_control(int unit, int bit_index);
+  int at;
+  int copy = $urandom_range(2, 0);
+  bit agree;
+  string name;
+  case (unit)
+    0: begin
+      name = "phase counter";
+      `LIA_TB_UPSET_ANY(dut.u_fast.u_phase, 3, copy, bit_index, at)
+      @(negedge clk);
+      agree = `LIA_TB_COPIES_AGREE(dut.u_fast.u_phase);
+    end
+    1: begin
+      name = "BX counter";
+      `LIA_TB_UPSET_ANY(dut.u_fast.u_bxn, 12, copy, bit_index, at)
+      @(negedge clk);
+      agree = `LIA_TB_COPIES_AGREE(dut.u_fast.u_bxn);
+    end
+    2: begin
+      name = "L1A counter";
+      `LIA_TB_UPSET_ANY(dut.u_fast.u_l1a_count, 24, copy, bit_index, at)
+      @(negedge clk);
+      agree = `LIA_TB_COPIES_AGREE(dut.u_fast.u_l1a_count);
+    end
+    3: begin
+      name = "event queue state";
+      `LIA_TB_UPSET_ANY(dut.u_match.u_queue.u_state, 26, copy, bit_index, at)
+      @(negedge clk);
+      agree = `LIA_TB_COPIES_AGREE(dut.u_match.u_queue.u_state);
+    end
+    default: begin
+      name = "automatic mask";
+      `LIA_TB_UPSET_ANY(dut.u_input.u_automask.u_automask, NUM_CHANNELS, copy, bit_index, at)
+      @(negedge clk);
+      agree = `LIA_TB_COPIES_AGREE(dut.u_input.u_automask.u_automask);
+    end
+  endcase
+  check(agree, $sformatf(
+        "%s copy %0d bit %0d upset in cycle %0d not corrected in the next cycle",
+        name,
+        copy,
+        bit_index,
+        at
+        ));
+endtask
+
+task automatic test_cfg_tmr_control();
+  int widths[5] = '{3, 12, 24, 26, NUM_CHANNELS};
+  bit [31:0] status;
+  chamber.noise_on = 1;
+  clear_counters();
+  traffic(60, 25, 8);
+  fork
+    traffic(420, 25, 8);
+    for (int unit = 0; unit < 5; unit++) begin
+      int flips = (unit < 4) ? widths[unit] : 16;
+      for (int i = 0; i < flips; i++) begin
+        int bit_index = (unit < 4) ? i : $urandom_range(widths[unit] - 1, 0);
+        @(negedge clk);
+        repeat ($urandom_range(30, 5)) @(negedge clk);
+        upset_control(unit, bit_index);
+      end
+    end
+  join
+  drain();
+  expect_counter(u_sb.regs.ADDR_CNT_UPSET);
+  expect_counter(u_sb.regs.ADDR_CNT_L1A);
+  read_reg(u_sb.regs.ADDR_STATUS, status);
+  check(status[8] === 1'b0, $sformatf("STATUS %08x has the upset flag after control upsets", status
+        ));
+  finish_test(1, 1);
+endtask
+
+// shift the TAP so that its next Update-DR falls in the given phase; every TCK period is two BX
+task automatic align_update_dr(int phase);
+  check(u_jtag.half_period == 8 && u_sb.last_write_cycle >= 0, "TAP alignment without a write");
+  u_jtag.wait_cycles((phase - u_sb.last_write_cycle % 8 + 8) % 8);
+endtask
+
+// flip one SCRATCH copy in the last cycle before the pending write takes effect
+task automatic upset_before_landing(int copy, int bit_index, int previous_bx, output int at);
+  int landing;
+  wait (u_sb.last_write_bx != previous_bx);
+  landing = u_sb.last_write_bx;
+  while (cycle < 8 * landing - 2) @(posedge clk);
+  `LIA_TB_UPSET_ANY(dut.u_cfg.u_regs.u_scratch, 32, copy, bit_index, at)
+  check(at == 8 * landing - 1, $sformatf("upset in cycle %0d, write lands at %0d", at, 8 * landing
+        ));
+endtask
+
+// a write and a scrub of one register in one cycle: the write wins and no correction is counted
+task automatic test_cfg_tmr_write_scrub();
+  bit [31:0] status;
+  bit [31:0] value = 32'h0F0F_3C3C;
+  int at;
+  chamber.noise_on = 1;
+  write_reg(u_sb.regs.ADDR_SCRATCH, value);
+  clear_counters();
+  traffic(10, 25, 8);
+  for (int round = 0; round < 3; round++) begin
+    int bit_index = $urandom_range(31, 0);
+    int previous_bx = u_sb.last_write_bx;
+    bit [31:0] next_value = $urandom();
+    next_value[bit_index] = value[bit_index];
+    align_update_dr(1);
+    fork
+      u_jtag.reg_write(u_sb.regs.ADDR_SCRATCH, next_value);
+      upset_before_landing(round, bit_index, previous_bx, at);
+    join_any
+    @(negedge clk);
+    check(dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r === next_value &&
+          `LIA_TB_COPIES_AGREE(dut.u_cfg.u_regs.u_scratch), $sformatf(
+          "SCRATCH copies %08x %08x %08x after a write of %08x met an upset",
+          dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r,
+          dut.u_cfg.u_regs.u_scratch.u_copy_b.copy_r,
+          dut.u_cfg.u_regs.u_scratch.u_copy_c.copy_r,
+          next_value
+          ));
+    wait fork;
+    value = next_value;
+    expect_config(u_sb.regs.ADDR_SCRATCH);
+    traffic(4, 25, 8);
+  end
+  expect_counter(u_sb.regs.ADDR_CNT_UPSET);
+  read_reg(u_sb.regs.ADDR_STATUS, status);
+  check(status[8] === 1'b0, $sformatf(
+        "STATUS %08x has the upset flag after write-time upsets", status));
+  drain(120);
+  finish_test(1, 1);
+endtask
+
+// a correction of SCRATCH in the cycle in which a clear of CNT_UPSET takes effect: the clear wins
+task automatic test_cfg_counter_clear_increment();
+  bit [31:0] status;
+  int at;
+  chamber.noise_on = 1;
+  write_reg(u_sb.regs.ADDR_SCRATCH, 32'h0F0F_3C3C);
+  clear_counters();
+  traffic(10, 25, 8);
+  for (int round = 0; round < 2; round++) begin
+    int previous_bx = u_sb.last_write_bx;
+    align_update_dr(1);
+    fork
+      u_jtag.reg_write(u_sb.regs.ADDR_CNT_UPSET, '0);
+      begin
+        upset_before_landing(2 - round, $urandom_range(31, 0), previous_bx, at);
+        u_sb.upset_event(at, 1);
+      end
+    join
+    @(negedge clk);
+    check(`LIA_TB_COPIES_AGREE(dut.u_cfg.u_regs.u_scratch),
+          "SCRATCH copy not corrected in the cycle of a counter clear");
+    expect_counter(u_sb.regs.ADDR_CNT_UPSET);
+    traffic(4, 25, 8);
+  end
+  read_reg(u_sb.regs.ADDR_STATUS, status);
+  check(status[8] === 1'b1, $sformatf("STATUS %08x without the upset flag", status));
+
+  // the counter still counts a later correction
+  `LIA_TB_UPSET(dut.u_cfg.u_regs.u_scratch.u_copy_b.copy_r, 32, 5, at)
+  u_sb.upset_event(at, 1);
+  traffic(20, 25, 8);
+  drain(120);
+  expect_config(u_sb.regs.ADDR_SCRATCH);
+  expect_counter(u_sb.regs.ADDR_CNT_UPSET);
+  finish_test(1, 1);
+endtask
+
 task automatic run_test(string name);
   start_reset(12);
   case (name)
@@ -1184,6 +1404,9 @@ task automatic run_test(string name);
     "cfg_counters": test_cfg_counters();
     "cfg_spy": test_cfg_spy();
     "cfg_tmr_force": test_cfg_tmr_force();
+    "cfg_tmr_control": test_cfg_tmr_control();
+    "cfg_tmr_write_scrub": test_cfg_tmr_write_scrub();
+    "cfg_counter_clear_increment": test_cfg_counter_clear_increment();
     "reset_mid_traffic": test_reset_mid_traffic();
     default: begin
       bit handled;

@@ -196,6 +196,8 @@ lia_tb_discriminator discriminator;
   end
 
 
+  `include "lia_tb_cover.svh"
+
   `include "lia_tb_tests.svh"
 
   initial begin

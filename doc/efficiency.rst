@@ -77,8 +77,8 @@ within the lockout before a track edge on the same channel, and the automatic ma
 Measured efficiency
 -------------------
 
-The long efficiency run of ``make targets`` (test ``trig_efficiency``, seed 1, 20,000 tracks one every
-12 BX, 0.1% noise per channel per BX, the dead layer rotating over the six layers) counts a track as
+The efficiency run listed for ``make targets`` (test ``trig_efficiency``, seed 1, 20,000 tracks one
+every 12 BX, 0.1% noise per channel per BX, the dead layer rotating over the six layers) counts a track as
 found when an LCT within one wire group of its key is on ``o_lct`` in BX ``n + 7``, where ``n`` is the
 crossing BX. Every ``o_lct`` word of the run is also compared with the reference model. The error is
 the binomial standard deviation.

@@ -485,6 +485,24 @@ task automatic test_trig_inject();
   trig_finish();
 endtask
 
+// collision tracks cut by the chamber ends, read out so that every injected channel is compared
+task automatic test_trig_inject_edges();
+  int keys[4] = '{0, 1, 14, 15};
+  int bx;
+  wait_bx(4);
+  foreach (keys[i]) begin
+    trig_set_inject(1, 1, keys[i], 7'h7F, 0);
+    bx = current_bx() + 4;
+    strobe_at(STROBE_TEST_PULSE, bx);
+    // latency 120 and two pre-bins put the injected BX in the first bin of the window
+    l1a_at(bx + 1 + 122);
+    trig_wait_until(bx + 1 + 122 + 12);
+  end
+  trig_set_inject(0, 0, 5, 7'h7F, 0);
+  drain();
+  finish_test(1, 1);
+endtask
+
 function automatic int trig_find_any(int from_bx, int to_bx, int key);
   for (int bx = from_bx; bx <= to_bx; bx++) if (trig_find(bx, key) >= 0) return trig_find(bx, key);
   return -1;
@@ -873,6 +891,7 @@ task automatic trig_run(string name, output bit handled);
     "trig_lockout": test_trig_lockout();
     "trig_phase": test_trig_phase();
     "trig_inject": test_trig_inject();
+    "trig_inject_edges": test_trig_inject_edges();
     "trig_mask": test_trig_mask();
     "trig_dr1": test_trig_dr1();
     "trig_latency": test_trig_latency();

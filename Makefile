@@ -54,6 +54,7 @@ synth:
 
 include formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/mutants/equivalence/equivalence.mk
 
 # deliberate test bugs of dv/mutants/mutants.tsv, each in a copy of the RTL
 .PHONY: mutants

@@ -94,6 +94,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
+    parser.add_argument("--proved", default="dv/mutants/proved.txt")
     parser.add_argument("--list", default="dv/tests/tests.lst")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--filelist", action="append", default=[])
@@ -114,6 +115,7 @@ def main():
     runs = read_list(options.list)
     rows = [r for r in read_table(options.table) if re.search(options.units, r["unit"])]
     waivers = read_waivers(options.waivers)
+    proved = read_waivers(options.proved)
     if len(waivers) > 2:
         sys.exit("at most two mutants may be waived")
 
@@ -130,13 +132,16 @@ def main():
 
     killed = sum(1 for s in results.values() if s == "killed")
     survivors = [i for i, s in results.items() if s == "survived"]
-    unwaived = [i for i in survivors if i not in waivers]
+    equivalent = [i for i in survivors if i in proved]
+    unwaived = [i for i in survivors if i not in proved and i not in waivers]
     for ident in survivors:
-        if ident in waivers:
+        if ident in proved:
+            print(f"{ident} proved equivalent: {proved[ident]}")
+        elif ident in waivers:
             print(f"{ident} survived, waived: {waivers[ident]}")
     other = len(results) - killed - len(survivors)
     print(f"{other} mutants did not build or lost their line")
-    print(f"{killed} passed, {len(unwaived)} failed")
+    print(f"{killed + len(equivalent)} passed, {len(unwaived)} failed")
     return 1 if unwaived else 0
 
 

@@ -1383,31 +1383,106 @@ endtask
 task automatic run_test(string name);
   start_reset(12);
   case (name)
-    "smoke": test_smoke();
-    "fast_consecutive_l1a": test_fast_consecutive_l1a();
-    "fast_pulse_shapes": test_fast_pulse_shapes();
-    "fast_strobe_phases": test_fast_strobe_phases();
-    "fast_two_l1a_one_bx": test_fast_two_l1a_one_bx();
-    "fast_bc_reset_resync": test_fast_bc_reset_resync();
-    "fast_bx0_error": test_fast_bx0_error();
-    "fast_stray_bx0": test_fast_stray_bx0();
-    "fast_slip": test_fast_slip();
-    "fast_orbit_offsets": test_fast_orbit_offsets();
-    "fast_reset_strobes": test_fast_reset_strobes();
-    "cfg_idcode_bypass": test_cfg_idcode_bypass();
-    "cfg_registers": test_cfg_registers();
-    "cfg_header": test_cfg_header();
-    "cfg_tms_reset_mid_write": test_cfg_tms_reset_mid_write();
-    "cfg_trst_traffic": test_cfg_trst_traffic();
-    "cfg_chain": test_cfg_chain();
-    "cfg_first_cycle": test_cfg_first_cycle();
-    "cfg_counters": test_cfg_counters();
-    "cfg_spy": test_cfg_spy();
-    "cfg_tmr_force": test_cfg_tmr_force();
-    "cfg_tmr_control": test_cfg_tmr_control();
-    "cfg_tmr_write_scrub": test_cfg_tmr_write_scrub();
-    "cfg_counter_clear_increment": test_cfg_counter_clear_increment();
-    "reset_mid_traffic": test_reset_mid_traffic();
+    "smoke":
+    fork
+      test_smoke();
+    join
+    "fast_consecutive_l1a":
+    fork
+      test_fast_consecutive_l1a();
+    join
+    "fast_pulse_shapes":
+    fork
+      test_fast_pulse_shapes();
+    join
+    "fast_strobe_phases":
+    fork
+      test_fast_strobe_phases();
+    join
+    "fast_two_l1a_one_bx":
+    fork
+      test_fast_two_l1a_one_bx();
+    join
+    "fast_bc_reset_resync":
+    fork
+      test_fast_bc_reset_resync();
+    join
+    "fast_bx0_error":
+    fork
+      test_fast_bx0_error();
+    join
+    "fast_stray_bx0":
+    fork
+      test_fast_stray_bx0();
+    join
+    "fast_slip":
+    fork
+      test_fast_slip();
+    join
+    "fast_orbit_offsets":
+    fork
+      test_fast_orbit_offsets();
+    join
+    "fast_reset_strobes":
+    fork
+      test_fast_reset_strobes();
+    join
+    "cfg_idcode_bypass":
+    fork
+      test_cfg_idcode_bypass();
+    join
+    "cfg_registers":
+    fork
+      test_cfg_registers();
+    join
+    "cfg_header":
+    fork
+      test_cfg_header();
+    join
+    "cfg_tms_reset_mid_write":
+    fork
+      test_cfg_tms_reset_mid_write();
+    join
+    "cfg_trst_traffic":
+    fork
+      test_cfg_trst_traffic();
+    join
+    "cfg_chain":
+    fork
+      test_cfg_chain();
+    join
+    "cfg_first_cycle":
+    fork
+      test_cfg_first_cycle();
+    join
+    "cfg_counters":
+    fork
+      test_cfg_counters();
+    join
+    "cfg_spy":
+    fork
+      test_cfg_spy();
+    join
+    "cfg_tmr_force":
+    fork
+      test_cfg_tmr_force();
+    join
+    "cfg_tmr_control":
+    fork
+      test_cfg_tmr_control();
+    join
+    "cfg_tmr_write_scrub":
+    fork
+      test_cfg_tmr_write_scrub();
+    join
+    "cfg_counter_clear_increment":
+    fork
+      test_cfg_counter_clear_increment();
+    join
+    "reset_mid_traffic":
+    fork
+      test_reset_mid_traffic();
+    join
     default: begin
       bit handled;
       trig_run(name, handled);

@@ -522,22 +522,70 @@ endtask
 task automatic readout_test(string name, output bit found);
   found = 1;
   case (name)
-    "readout_single": test_readout_single();
-    "readout_consecutive": test_readout_consecutive();
-    "readout_overlap": test_readout_overlap();
-    "readout_limits": test_readout_limits();
-    "readout_l1a_phase": test_readout_l1a_phase();
-    "readout_derand_full": test_readout_derand_full();
-    "readout_queue_full": test_readout_queue_full();
-    "readout_bx0_error": test_readout_bx0_error();
-    "readout_mode_change": test_readout_mode_change();
-    "readout_drift_lower": test_readout_drift_lower();
-    "readout_dump_modes": test_readout_dump_modes();
-    "readout_random_ready": test_readout_random_ready();
-    "readout_reset": test_readout_reset();
-    "readout_orbit_wrap": test_readout_orbit_wrap();
-    "readout_target": test_readout_target(1);
-    "readout_target_unthrottled": test_readout_target(0);
+    "readout_single":
+    fork
+      test_readout_single();
+    join
+    "readout_consecutive":
+    fork
+      test_readout_consecutive();
+    join
+    "readout_overlap":
+    fork
+      test_readout_overlap();
+    join
+    "readout_limits":
+    fork
+      test_readout_limits();
+    join
+    "readout_l1a_phase":
+    fork
+      test_readout_l1a_phase();
+    join
+    "readout_derand_full":
+    fork
+      test_readout_derand_full();
+    join
+    "readout_queue_full":
+    fork
+      test_readout_queue_full();
+    join
+    "readout_bx0_error":
+    fork
+      test_readout_bx0_error();
+    join
+    "readout_mode_change":
+    fork
+      test_readout_mode_change();
+    join
+    "readout_drift_lower":
+    fork
+      test_readout_drift_lower();
+    join
+    "readout_dump_modes":
+    fork
+      test_readout_dump_modes();
+    join
+    "readout_random_ready":
+    fork
+      test_readout_random_ready();
+    join
+    "readout_reset":
+    fork
+      test_readout_reset();
+    join
+    "readout_orbit_wrap":
+    fork
+      test_readout_orbit_wrap();
+    join
+    "readout_target":
+    fork
+      test_readout_target(1);
+    join
+    "readout_target_unthrottled":
+    fork
+      test_readout_target(0);
+    join
     default: found = 0;
   endcase
 endtask

@@ -881,23 +881,74 @@ endtask
 task automatic trig_run(string name, output bit handled);
   handled = 1;
   case (name)
-    "trig_edges": test_trig_edges();
-    "trig_ghosts": test_trig_ghosts();
-    "trig_drift0": test_trig_drift(0);
-    "trig_drift3": test_trig_drift(3);
-    "trig_drift15": test_trig_drift(15);
-    "trig_stretch1": test_trig_stretch(1);
-    "trig_stretch15": test_trig_stretch(15);
-    "trig_lockout": test_trig_lockout();
-    "trig_phase": test_trig_phase();
-    "trig_inject": test_trig_inject();
-    "trig_inject_edges": test_trig_inject_edges();
-    "trig_mask": test_trig_mask();
-    "trig_dr1": test_trig_dr1();
-    "trig_latency": test_trig_latency();
-    "trig_efficiency": test_trig_efficiency();
-    "trig_noise_rate": test_trig_noise_rate();
-    "trig_robustness": test_trig_robustness();
+    "trig_edges":
+    fork
+      test_trig_edges();
+    join
+    "trig_ghosts":
+    fork
+      test_trig_ghosts();
+    join
+    "trig_drift0":
+    fork
+      test_trig_drift(0);
+    join
+    "trig_drift3":
+    fork
+      test_trig_drift(3);
+    join
+    "trig_drift15":
+    fork
+      test_trig_drift(15);
+    join
+    "trig_stretch1":
+    fork
+      test_trig_stretch(1);
+    join
+    "trig_stretch15":
+    fork
+      test_trig_stretch(15);
+    join
+    "trig_lockout":
+    fork
+      test_trig_lockout();
+    join
+    "trig_phase":
+    fork
+      test_trig_phase();
+    join
+    "trig_inject":
+    fork
+      test_trig_inject();
+    join
+    "trig_inject_edges":
+    fork
+      test_trig_inject_edges();
+    join
+    "trig_mask":
+    fork
+      test_trig_mask();
+    join
+    "trig_dr1":
+    fork
+      test_trig_dr1();
+    join
+    "trig_latency":
+    fork
+      test_trig_latency();
+    join
+    "trig_efficiency":
+    fork
+      test_trig_efficiency();
+    join
+    "trig_noise_rate":
+    fork
+      test_trig_noise_rate();
+    join
+    "trig_robustness":
+    fork
+      test_trig_robustness();
+    join
     default: handled = 0;
   endcase
 endtask

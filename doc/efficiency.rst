@@ -94,21 +94,22 @@ the binomial standard deviation.
      - Target
    * - 4
      - 1,926
-     - 97.9%
+     - 97.25%
      - 97.1%
      -
    * - 5
      - 17,913
-     - 99.31%
+     - 99.26%
      - 99.3%
      -
    * - 4 or more, one dead layer
      - 19,839
-     - 99.17% (0.06%)
+     - 99.07% (0.07%)
      - 99.1%
      - 99%
 
-The measurement agrees with the expectation within its statistical error and meets the target. The
+The measurement agrees with the expectation within its statistical error and meets the target, by
+about one standard deviation. The
 short form of the test in the regular test list runs 1,000 tracks, whose statistical error of about
 0.3% cannot decide the 99% target, so it checks only that the result lies within three standard
 deviations of the expected 99.1%.

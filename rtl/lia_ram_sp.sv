@@ -80,7 +80,7 @@ module lia_ram_sp #(
       end
     end
 
-    assign o_rdata = rdata_bank[bank_sel_r][BITS-1:0];
+    assign o_rdata = rdata_bank[(BANKS == 1) ? 0 : bank_sel_r][BITS-1:0];
   end
 
 `else

@@ -55,6 +55,7 @@ synth:
 include formal/formal.mk
 include dv/coverage/coverage.mk
 include dv/mutants/equivalence/equivalence.mk
+include tools/pnr.mk
 
 # deliberate test bugs of dv/mutants/mutants.tsv, each in a copy of the RTL
 .PHONY: mutants

@@ -1,0 +1,126 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it and saw only the
+requirements and the plan. Each finding below was shown with a failing case. The plan was fixed before the
+RTL was written, and every finding has a test or run that covers it. A second review of the plan added
+the findings R-13 to R-16, which were settled while the units were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R-1
+     - A key's collision count crosses the pre-trigger threshold two BX before its accelerator count, so
+       the same track pre-triggers the key twice and gives a second LCT past the ghost look-back.
+     - high
+     - The pre-trigger uses the larger count of the enabled envelopes, so one crossing pre-triggers a key
+       once.
+     - ``tb_pattern dr1``, ``tb_alct trig_dr1``; every random run of ``tb_pattern``
+   * - R-2
+     - With drift times uniform over 0 to 60 ns, the second hit of a five-layer track lands in the
+       crossing BX in only about 70% of tracks, so the efficiency target fails by construction of the test.
+     - high
+     - Each layer's time is the earliest of its ionization clusters. The expected efficiency per
+       live-layer count is worked out in the document on trigger efficiency before any run. The target is
+       unchanged.
+     - ``tb_alct trig_efficiency`` (``make targets``) against the expectation
+   * - R-3
+     - Window 32, link stalled, eight events filling the 256 bins. A ninth L1A overflows but its window
+       is still copied over the oldest pending event's bins, which then leaves with another event's hits
+       under a valid CRC.
+     - high
+     - Only L1As accepted with data want bins. An assertion checks that the bin write pointer never
+       passes the first bin of the oldest pending event.
+     - ``tb_match derand_full``, ``tb_alct readout_derand_full``, the formal proof of the event queue
+       (bounded)
+   * - R-4
+     - The spy's next-LCT trigger started the capture at the LCT output, d + 4 BX after the hits, so the
+       capture never held the triggering track.
+     - medium
+     - The spy records a 16-BX circular buffer while armed and stops a programmable number of BX after the
+       trigger. The default keeps the pre-trigger BX.
+     - ``tb_alct cfg_spy``
+   * - R-5
+     - An L1A accepted late in BX l is seen only in BX l + 1, after bin l - L - P was read, so the event
+       waits for a bin that only a later L1A copies.
+     - high
+     - Bin b is read in BX b + L + P + 1, and L + P = 511 still finds its data in the 512-BX ring.
+     - ``tb_alct readout_l1a_phase``, ``tb_match limits``, ``tb_alct readout_limits``
+   * - R-6
+     - The window is shrunk while an event is copied. The descriptor still expects 32 bins and the
+       formatter waits for ever.
+     - high
+     - The copy engine loads latency, window and pre-bins only while no window is open, and every
+       descriptor records the values its event was copied with.
+     - ``tb_match mode_change``, ``tb_alct readout_mode_change``
+   * - R-7
+     - The host resets the TAP with five TMS-high TCKs in the middle of a write. The path passes
+       Update-DR and commits a half-shifted value.
+     - medium
+     - A register is committed only when at least its length was shifted since Capture.
+     - ``tb_alct cfg_tms_reset_mid_write``, the formal proof of the TAP
+   * - R-8
+     - The drift delay is lowered from 3 to 0. Three LCT history entries are skipped and keep words from
+       512 BX earlier, which a later event reads.
+     - medium
+     - Each history entry stores a lap bit and reads as zero when it does not match.
+     - ``tb_match drift_lower``, ``tb_alct readout_drift_lower``
+   * - R-9
+     - With automatic resync on, one stray BX0 reloads the BX counter and every BXN is wrong for the rest
+       of the orbit.
+     - medium
+     - The counter is realigned only when two BX0s one orbit apart agree with each other and disagree
+       with the counter.
+     - ``tb_alct fast_stray_bx0``, ``fast_slip``, ``fast_bx0_error``, ``readout_bx0_error``
+   * - R-10
+     - Random L1As 20 BX apart with no throttling occasionally find eight events pending, because empty
+       bins and empty LCT words are sent.
+     - medium
+     - Summary flops let the formatter skip empty bins, LCT words are sent only for bins with an LCT, and
+       the readout target is measured with the trigger source honouring busy.
+     - ``tb_alct readout_target`` and ``readout_target_unthrottled`` (``make targets``)
+   * - R-11
+     - Counters cleared every window W mask a channel that sticks just after a boundary only 2W after its
+       onset.
+     - medium
+     - Counting runs over half-windows, so a channel is masked within W of its onset.
+     - ``tb_alct trig_robustness``
+   * - R-12
+     - A noise edge a few BX before a track edge on the same channel kept a non-retriggerable one-shot
+       from restarting, so the layer was lost at validation.
+     - medium
+     - An edge restarts the one-shot when the channel has been low for the lockout time before it.
+     - ``tb_alct trig_lockout``
+   * - R-13
+     - Ordinary register merging reduces the three copies of a configuration bit to one flop, the voter to
+       a wire and the correction to a constant, and every sign-off check still passes.
+     - high
+     - Each copy is its own module, kept as a separate hierarchy level in synthesis, so its flops cannot
+       be merged with the other copies.
+     - ``make pnr`` counts three copies of every triplicated register in the routed netlist, and ``make
+       netlist`` forces one copy in the synthesized netlist and requires its correction and one count
+   * - R-14
+     - One upset in the phase counter shifts every later BX boundary, and one in the pending count can hold
+       busy high for good. Only a reset recovers either.
+     - high
+     - The phase, BX, ring and L1A counters, the event pointers and counts and the automatic mask bits are
+       triplicated, each copy's next value computed from the vote.
+     - ``tb_alct cfg_tmr_force``, ``cfg_tmr_control``, ``cfg_tmr_write_scrub``
+   * - R-15
+     - In a scan chain with BYPASS devices a write shifts more than 32 bits, and a rule that commits only
+       exactly 32 bits drops every configuration write.
+     - medium
+     - A register commits when at least its length was shifted and keeps the last bits shifted in.
+     - ``tb_alct cfg_chain``, the formal proof of the TAP
+   * - R-16
+     - A window of 13 or more bins that crosses the orbit wrap can hold two LCT words with the same 5-bit
+       BXN, so their bins cannot be told apart.
+     - medium
+     - A map word after the header marks the bins that have an LCT word.
+     - ``tb_alct readout_orbit_wrap``

@@ -208,7 +208,7 @@ function automatic void cover_events();
     if (words[2][0]) cover_overflow_event = 1;
     if (words[2][1]) cover_lost_l1a = 1;
     if (!words[2][0]) begin
-      cover_dump_mode = int'(words[2][29:28]);
+      cover_dump_mode = int'(words[2][27:26]);
       cover_dump_mode_group.sample();
     end
   end

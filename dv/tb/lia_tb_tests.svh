@@ -1374,7 +1374,9 @@ task automatic test_cfg_counter_clear_increment();
   `LIA_TB_UPSET(dut.u_cfg.u_regs.u_scratch.u_copy_b.copy_r, 32, 5, at)
   u_sb.upset_event(at, 1);
   traffic(20, 25, 8);
-  drain(120);
+  // one L1A of its own, so that the run always compares an event
+  l1a_at(current_bx() + 3, 2);
+  drain(160);
   expect_config(u_sb.regs.ADDR_SCRATCH);
   expect_counter(u_sb.regs.ADDR_CNT_UPSET);
   finish_test(1, 1);

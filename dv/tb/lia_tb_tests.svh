@@ -1384,6 +1384,8 @@ endtask
 
 task automatic run_test(string name);
   start_reset(12);
+  // Each test runs in a process of its own. Verilator copies a called task into its caller, and
+  // one process holding every test made a single C++ function too large to compile.
   case (name)
     "smoke":
     fork

@@ -521,6 +521,8 @@ endtask
 // readout test by name; found is 0 for a name not handled here
 task automatic readout_test(string name, output bit found);
   found = 1;
+  // Each test runs in a process of its own. Verilator copies a called task into its caller, and
+  // one process holding every test made a single C++ function too large to compile.
   case (name)
     "readout_single":
     fork

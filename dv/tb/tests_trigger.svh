@@ -880,6 +880,8 @@ endtask
 // dispatch, handled = 0 when the name is not a trigger test
 task automatic trig_run(string name, output bit handled);
   handled = 1;
+  // Each test runs in a process of its own. Verilator copies a called task into its caller, and
+  // one process holding every test made a single C++ function too large to compile.
   case (name)
     "trig_edges":
     fork

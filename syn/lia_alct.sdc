@@ -6,7 +6,13 @@ set output_max [expr {0.30 * $clock_period}]
 set output_min 20
 
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks core_clk]
+# Setup keeps 50 ps for the cycle-to-cycle jitter of the 320 MHz source and for
+# variation that a single corner does not model.
+set_clock_uncertainty -setup 50 [get_clocks core_clk]
+
+# Hold launches and captures on the same edge, so jitter does not apply. The
+# 10 ps covers on-chip variation between the launch and capture clock branches.
+set_clock_uncertainty -hold 10 [get_clocks core_clk]
 
 set data_inputs [get_ports {i_wire* i_bx0 i_bc_reset i_l1a i_resync i_test_pulse i_tck i_tms i_tdi
   i_trst_n i_daq_ready}]

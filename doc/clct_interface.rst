@@ -169,8 +169,7 @@ clear at every boundary.
 A line that becomes hot or stuck is therefore masked within ``automask_window`` BX of its onset. Counting
 goes on while ``automask_enable`` is clear, but no bit is set then. The bits are sticky status and are
 cleared by writing 1 to them in the AUTOMASK registers. A bit that detection sets in the cycle of the
-clear stays set. A clear written in the BX in which it takes effect, ``k``, applies from aligned BX
-``k - 1``.
+clear stays set. A clear that takes effect in BX ``k`` applies from aligned BX ``k - 1``.
 
 Pattern finder
 --------------
@@ -221,8 +220,8 @@ Drift delay and validation
 The pre-triggers of BX ``n`` wait in a ring of 16 entries addressed by ``n mod 16``, together with
 ``bxn(n)[4:0]``. In validation BX ``v`` the entry of BX ``v - d(v)`` is read and cleared, where ``d(v)``
 is ``drift_delay`` (0 to 15) in effect during BX ``v + 4``. The entry of BX ``n`` is written in validation
-BX ``n``, after the read of that BX when ``d(v) = 0``, and an entry that is rewritten while it still holds a
-pre-trigger loses it.
+BX ``n`` before that BX's read, so with ``d(v) = 0`` the pre-triggers of BX ``v`` are read in the same BX.
+An entry that is rewritten while it still holds a pre-trigger loses it.
 
 So a pre-trigger of BX ``n`` is validated in the first BX ``v`` with ``n <= v <= n + 15`` and
 ``v - d(v) = n``, and never if there is no such ``v``. Each pre-trigger is validated at most once. With a

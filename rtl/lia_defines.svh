@@ -5,4 +5,8 @@
 `define LIA_NUM_SLICES 7
 `endif
 
+`ifndef LIA_NUM_CFEBS
+`define LIA_NUM_CFEBS 7
+`endif
+
 `endif

@@ -1,0 +1,259 @@
+module lia_clct_cfg_read
+  import lia_common_pkg::*;
+  import lia_clct_pkg::*;
+  import lia_clct_reg_pkg::*;
+#(
+    parameter  int NUM_CFEBS   = 7,
+    localparam int NUM_LINES   = NUM_CFEBS * CFEB_LINES,
+    localparam int MASK_WORDS  = (NUM_LINES + 31) / 32,
+    localparam int COUNT_SHIFT = 7
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_rd_req,
+    input  logic      [                15:0]       i_rd_addr,
+    output logic                                   o_rd_valid,
+    output logic      [                31:0]       o_rd_data,
+    // sources
+    input  clct_cfg_t                              i_cfg,
+    input  cfeb_cfg_t [       NUM_CFEBS-1:0]       i_cfeb_cfg,
+    input  logic      [                31:0]       i_scratch,
+    input  logic      [                31:0]       i_status,
+    input  logic      [       NUM_LINES-1:0]       i_hot_mask,
+    input  logic      [       NUM_LINES-1:0]       i_automask,
+    input  logic      [(1<<COUNT_SHIFT)-1:0][31:0] i_counts
+);
+
+  localparam int ARRAY_SHIFT = 7;
+  localparam int PATTERN_SHIFT = 8;
+  localparam int PATTERN_INDEX_W = 6;
+
+  typedef enum logic [2:0] {
+    AREA_NONE     = 3'd0,
+    AREA_CONTROL  = 3'd1,
+    AREA_PATTERN  = 3'd2,
+    AREA_HOT_MASK = 3'd3,
+    AREA_AUTOMASK = 3'd4,
+    AREA_COUNTER  = 3'd5
+  } area_e;
+
+  // l1a_offset has no register in the cathode block
+  /* verilator lint_off UNUSEDSIGNAL */
+  fast_cfg_t fast;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  area_e area;
+  area_e area_r;
+  logic valid_r;
+  logic [31:0] control_word;
+  logic [31:0] pattern_word;
+  logic [31:0] mask_word;
+  logic [31:0] control_word_r;
+  logic [31:0] pattern_word_r;
+  logic [31:0] mask_word_r;
+  logic [31:0] count_word_r;
+  logic out_valid_r;
+  logic [31:0] out_data_r;
+  logic [MASK_WORDS*32-1:0] hot_mask_words;
+  logic [MASK_WORDS*32-1:0] automask_words;
+  logic [PATTERN_INDEX_W-1:0] pattern_index;
+  logic [ARRAY_SHIFT-1:0] array_index;
+
+  assign fast = i_cfg.fast;
+  assign pattern_index = i_rd_addr[PATTERN_INDEX_W-1:0];
+  assign array_index = i_rd_addr[ARRAY_SHIFT-1:0];
+  assign hot_mask_words = (MASK_WORDS * 32)'(i_hot_mask);
+  assign automask_words = (MASK_WORDS * 32)'(i_automask);
+
+  // address decode
+  always_comb begin
+    area = AREA_NONE;
+    if (i_rd_addr[15:PATTERN_SHIFT] == LIA_CLCT_REG_ID[15:PATTERN_SHIFT]) begin
+      area = AREA_CONTROL;
+    end else if (i_rd_addr[15:PATTERN_SHIFT] == LIA_CLCT_REG_PATTERN[15:PATTERN_SHIFT]) begin
+      area = AREA_PATTERN;
+    end else if (i_rd_addr[15:ARRAY_SHIFT] == LIA_CLCT_REG_HOT_MASK[15:ARRAY_SHIFT]) begin
+      area = AREA_HOT_MASK;
+    end else if (i_rd_addr[15:ARRAY_SHIFT] == LIA_CLCT_REG_AUTOMASK[15:ARRAY_SHIFT]) begin
+      area = AREA_AUTOMASK;
+    end else if (i_rd_addr[15:COUNT_SHIFT] == LIA_CLCT_REG_CNT_PRETRIG[15:COUNT_SHIFT]) begin
+      area = AREA_COUNTER;
+    end
+  end
+
+  // control registers from the voted configuration
+  always_comb begin
+    control_word = '0;
+    case (i_rd_addr)
+      LIA_CLCT_REG_ID: begin
+        control_word[LIA_CLCT_ID_REVISION_SHIFT+:LIA_CLCT_ID_REVISION_BITS] =
+            LIA_CLCT_ID_REVISION_VALUE;
+        control_word[LIA_CLCT_ID_NUM_CFEBS_SHIFT+:LIA_CLCT_ID_NUM_CFEBS_BITS] = 8'(NUM_CFEBS);
+        control_word[LIA_CLCT_ID_SIGNATURE_SHIFT+:LIA_CLCT_ID_SIGNATURE_BITS] =
+            LIA_CLCT_ID_SIGNATURE_VALUE;
+      end
+      LIA_CLCT_REG_SCRATCH: control_word = i_scratch;
+      LIA_CLCT_REG_STATUS: control_word = i_status;
+      LIA_CLCT_REG_INPUT_CTRL: begin
+        control_word[LIA_CLCT_INPUT_CTRL_PERSISTENCE_SHIFT+:LIA_CLCT_INPUT_CTRL_PERSISTENCE_BITS] =
+            i_cfg.persistence;
+      end
+      LIA_CLCT_REG_AUTOMASK_CTRL: begin
+        control_word[LIA_CLCT_AUTOMASK_CTRL_WINDOW_SHIFT+:LIA_CLCT_AUTOMASK_CTRL_WINDOW_BITS] =
+            i_cfg.automask_window;
+        control_word[
+            LIA_CLCT_AUTOMASK_CTRL_HOT_THRESHOLD_SHIFT
+            +:
+            LIA_CLCT_AUTOMASK_CTRL_HOT_THRESHOLD_BITS
+        ] = i_cfg.hot_threshold;
+        control_word[LIA_CLCT_AUTOMASK_CTRL_ENABLE_SHIFT] = i_cfg.automask_enable;
+      end
+      LIA_CLCT_REG_TRIG_CTRL: begin
+        control_word[
+            LIA_CLCT_TRIG_CTRL_PRETRIG_THRESHOLD_SHIFT
+            +:
+            LIA_CLCT_TRIG_CTRL_PRETRIG_THRESHOLD_BITS
+        ] = i_cfg.pretrig_threshold;
+        control_word[
+            LIA_CLCT_TRIG_CTRL_PRETRIG_MIN_PATTERN_SHIFT
+            +:
+            LIA_CLCT_TRIG_CTRL_PRETRIG_MIN_PATTERN_BITS
+        ] = i_cfg.pretrig_min_pattern;
+        control_word[
+            LIA_CLCT_TRIG_CTRL_VALID_THRESHOLD_SHIFT
+            +:
+            LIA_CLCT_TRIG_CTRL_VALID_THRESHOLD_BITS
+        ] = i_cfg.valid_threshold;
+        control_word[
+            LIA_CLCT_TRIG_CTRL_VALID_MIN_PATTERN_SHIFT
+            +:
+            LIA_CLCT_TRIG_CTRL_VALID_MIN_PATTERN_BITS
+        ] = i_cfg.valid_min_pattern;
+        control_word[LIA_CLCT_TRIG_CTRL_DRIFT_DELAY_SHIFT+:LIA_CLCT_TRIG_CTRL_DRIFT_DELAY_BITS] =
+            i_cfg.drift_delay;
+        control_word[
+            LIA_CLCT_TRIG_CTRL_GHOST_DISTANCE_SHIFT
+            +:
+            LIA_CLCT_TRIG_CTRL_GHOST_DISTANCE_BITS
+        ] = i_cfg.ghost_distance;
+      end
+      LIA_CLCT_REG_FAST_CTRL: begin
+        control_word[
+            LIA_CLCT_FAST_CTRL_STROBE_MIN_WIDTH_SHIFT
+            +:
+            LIA_CLCT_FAST_CTRL_STROBE_MIN_WIDTH_BITS
+        ] = fast.strobe_min_width;
+        control_word[
+            LIA_CLCT_FAST_CTRL_STROBE_MAX_WIDTH_SHIFT
+            +:
+            LIA_CLCT_FAST_CTRL_STROBE_MAX_WIDTH_BITS
+        ] = fast.strobe_max_width;
+        control_word[LIA_CLCT_FAST_CTRL_AUTO_RESYNC_SHIFT] = fast.auto_resync;
+      end
+      LIA_CLCT_REG_ORBIT: begin
+        control_word[LIA_CLCT_ORBIT_LENGTH_SHIFT+:LIA_CLCT_ORBIT_LENGTH_BITS] = fast.orbit_length;
+        control_word[LIA_CLCT_ORBIT_BXN_OFFSET_SHIFT+:LIA_CLCT_ORBIT_BXN_OFFSET_BITS] =
+            fast.bxn_offset;
+      end
+      default: control_word = '0;
+    endcase
+    for (int f = 0; f < NUM_CFEBS; f++) begin
+      if (int'(i_rd_addr) == int'(LIA_CLCT_REG_CFEB_CTRL) + f) begin
+        control_word[
+            LIA_CLCT_CFEB_CTRL_SAMPLE_PHASE_SHIFT
+            +:
+            LIA_CLCT_CFEB_CTRL_SAMPLE_PHASE_BITS
+        ] = i_cfeb_cfg[f].sample_phase;
+        control_word[LIA_CLCT_CFEB_CTRL_BX_DELAY_SHIFT+:LIA_CLCT_CFEB_CTRL_BX_DELAY_BITS] =
+            i_cfeb_cfg[f].bx_delay;
+        control_word[LIA_CLCT_CFEB_CTRL_ENABLE_SHIFT] = i_cfeb_cfg[f].enable;
+      end
+    end
+  end
+
+  // pattern layer masks, addressed by pattern and layer
+  always_comb begin
+    pattern_word = '0;
+    for (int n = 0; n < NUM_PATTERNS; n++) begin
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        if (int'(pattern_index) == LIA_CLCT_PATTERN_STRIDE * n + l) begin
+          pattern_word[LIA_CLCT_PATTERN_MASK_SHIFT+:LIA_CLCT_PATTERN_MASK_BITS] =
+              i_cfg.patterns[n][l];
+        end
+      end
+    end
+    if (i_rd_addr[PATTERN_SHIFT-1:PATTERN_INDEX_W] != '0) begin
+      pattern_word = '0;
+    end
+  end
+
+  // hot mask and automatic mask words
+  always_comb begin
+    mask_word = '0;
+    for (int w = 0; w < MASK_WORDS; w++) begin
+      if (int'(array_index) == w) begin
+        if (area == AREA_HOT_MASK) begin
+          mask_word = hot_mask_words[32*w+:32];
+        end
+        if (area == AREA_AUTOMASK) begin
+          mask_word = automask_words[32*w+:32];
+        end
+      end
+    end
+  end
+
+  // stage 1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+      area_r <= AREA_NONE;
+      control_word_r <= '0;
+      pattern_word_r <= '0;
+      mask_word_r <= '0;
+      count_word_r <= '0;
+    end else begin
+      valid_r <= i_rd_req;
+      if (i_rd_req) begin
+        area_r <= area;
+        control_word_r <= control_word;
+        pattern_word_r <= pattern_word;
+        mask_word_r <= mask_word;
+        count_word_r <= i_counts[i_rd_addr[COUNT_SHIFT-1:0]];
+      end
+    end
+  end
+
+  // stage 2
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_data_r  <= '0;
+    end else begin
+      out_valid_r <= valid_r;
+      if (valid_r) begin
+        case (area_r)
+          AREA_CONTROL: out_data_r <= control_word_r;
+          AREA_PATTERN: out_data_r <= pattern_word_r;
+          AREA_HOT_MASK, AREA_AUTOMASK: out_data_r <= mask_word_r;
+          AREA_COUNTER: out_data_r <= count_word_r;
+          default: out_data_r <= '0;
+        endcase
+      end
+    end
+  end
+
+  assign o_rd_valid = out_valid_r;
+  assign o_rd_data  = out_data_r;
+
+`ifndef SYNTHESIS
+  a_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_req |=> !i_rd_req);
+
+  a_area_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(area_r));
+
+  a_valid_two_cycles_after_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_req |-> ##2 o_rd_valid);
+`endif
+
+endmodule

@@ -11,5 +11,7 @@ LAYOUT := laypnr
 EQUIV := eqcheck
 
 SYNTH_SCRIPT := tools/synth.tcl
-synth_run = LIA_ROOT=$(CURDIR) LIA_OUT=$(1) LIA_NUM_SLICES=$(2) LIA_THREADS=$(JOBS) \
-	TMPDIR=/tmp gatesyn $(SYNTH_SCRIPT)
+# $(call synth_run,OUT,SIZE[,TOP,FILELIST,SIZE_DEFINE]), the anode block by default
+synth_run = LIA_ROOT=$(CURDIR) LIA_OUT=$(1) LIA_SIZE=$(2) LIA_TOP=$(or $(3),lia_alct) \
+	LIA_FILELIST=$(or $(4),rtl/lia_alct.f) LIA_SIZE_DEFINE=$(or $(5),LIA_NUM_SLICES) \
+	LIA_THREADS=$(JOBS) TMPDIR=/tmp gatesyn $(SYNTH_SCRIPT)

@@ -38,14 +38,6 @@ module lia_clct_cfg_counters
   localparam int TRIADS_INC_W = 6;
   localparam int NUM_EVENTS = AUTOMASKED + 1;
 
-  // strobes of the cathode block, l1a and test pulse have no counters
-  localparam int NUM_COUNTED_STROBES = 3;
-  localparam int COUNTED_STROBES[NUM_COUNTED_STROBES] = '{
-      STROBE_BX0,
-      STROBE_BC_RESET,
-      STROBE_RESYNC
-  };
-
   // A correction reaches its counter three cycles after it happens, so the clear of CNT_UPSET is
   // delayed alike and removes exactly the corrections up to and including the cycle of the write.
   localparam int UPSET_DELAY = 3;
@@ -141,10 +133,9 @@ module lia_clct_cfg_counters
     assign o_counts[offset] = '0;
   end
 
-  // strobe counters, unused strobe indices read zero
+  // strobe counters, the l1a and test pulse indices read zero
   for (genvar i = 0; i < NUM_STROBES; i++) begin : g_strobe
-    if (i == COUNTED_STROBES[0] || i == COUNTED_STROBES[1] || i == COUNTED_STROBES[2])
-    begin : g_counted
+    if (i == STROBE_BX0 || i == STROBE_BC_RESET || i == STROBE_RESYNC) begin : g_counted
       lia_cfg_counter #(
           .INC_W(1)
       ) u_glitch (

@@ -1,0 +1,158 @@
+module tb_clct_ref_selftest;
+
+  import lia_clct_ref_pkg::*;
+
+  localparam int NUM_CFEBS = 7;
+  localparam int LAST_BX = 40;
+
+  lia_clct_ref model;
+  int errors = 0;
+  int checks = 0;
+
+  // comparator pins of every BX, built per test
+  bit [335:0] pins_of[int];
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("ERROR %s", message);
+    end
+  endfunction
+
+  function automatic int line_of(int layer, int half_strip);
+    return (6 * (half_strip / 32) + layer) * 8 + (half_strip % 32) / 4;
+  endfunction
+
+  // triad of half-strip h on its layer's line, start bit in BX bx
+  function automatic void put_triad(int layer, int half_strip, int bx);
+    int c = line_of(layer, half_strip);
+    bit [2:0] bits = {half_strip[0], half_strip[1], 1'b1};
+    for (int i = 0; i < 3; i++) begin
+      bit [335:0] word = pins_of.exists(bx + i) ? pins_of[bx+i] : '0;
+      word[c] = bits[i];
+      pins_of[bx+i] = word;
+    end
+  endfunction
+
+  function automatic void run_to(int last_bx);
+    for (int t = 0; t < 8 * (last_bx + 1); t++) begin
+      bit [335:0] word = pins_of.exists(t / 8) ? pins_of[t/8] : '0;
+      model.cycle(word, 1'b0, 1'b0, 1'b0);
+    end
+  endfunction
+
+  function automatic bit [19:0] clct_field(int bxn, int key, int pattern, int layers);
+    return {5'(bxn), 8'(key), 3'(pattern), 3'(layers), 1'b1};
+  endfunction
+
+  // every BX but one carries no CLCT
+  function automatic void expect_only(int bx, bit [39:0] word, string name);
+    for (int m = 0; m <= LAST_BX - 2; m++) begin
+      bit [39:0] seen = model.expected_clct(m);
+      bit [39:0] wanted = (m == bx) ? word : '0;
+      check(seen == wanted, $sformatf("%s: BX %0d CLCT %h, expected %h", name, m, seen, wanted));
+    end
+  endfunction
+
+  function automatic void start(string name);
+    $display("case %s", name);
+    pins_of.delete();
+    model.reset();
+  endfunction
+
+  // a straight six-layer track on key 50 starting in BX 10 gives one CLCT after d + 6
+  function automatic void straight_track();
+    start("straight_track");
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 50, 10);
+    run_to(LAST_BX);
+    expect_only(18, {20'b0, clct_field(10, 50, 4, 6)}, "straight_track");
+    check(model.read('h0300) == 1, $sformatf("CNT_PRETRIG %0d", model.read('h0300)));
+    check(model.read('h0301) == 1, $sformatf("CNT_CLCT %0d", model.read('h0301)));
+    check(model.read('h0321) == 6, $sformatf("CNT_TRIADS[1] %0d", model.read('h0321)));
+    check(model.read('h0320) == 0, $sformatf("CNT_TRIADS[0] %0d", model.read('h0320)));
+    check(model.read('h0348) == 2, $sformatf("CNT_TRANSITIONS[1][0] %0d", model.read('h0348)));
+    check(model.read('h0349) == 0, $sformatf("CNT_TRANSITIONS[1][1] %0d", model.read('h0349)));
+  endfunction
+
+  // drift delay 0 from BX 1 moves the CLCT two BX earlier
+  function automatic void drift_zero();
+    start("drift_zero");
+    model.write('h0020, 32'h0030_0403, 1);
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 50, 10);
+    run_to(LAST_BX);
+    expect_only(16, {20'b0, clct_field(10, 50, 4, 6)}, "drift_zero");
+  endfunction
+
+  // a hot-masked layer-0 line leaves five layers
+  function automatic void masked_layer();
+    int c = line_of(0, 50);
+    start("masked_layer");
+    model.write('h0200 + c / 32, 32'(1) << (c % 32), 1);
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 50, 10);
+    run_to(LAST_BX);
+    expect_only(18, {20'b0, clct_field(10, 50, 4, 5)}, "masked_layer");
+    check(model.hit_masked(0, 50, 10) == 1'b1, "hit_masked of the masked line");
+    check(model.hit_masked(1, 50, 10) == 1'b0, "hit_masked of an open line");
+  endfunction
+
+  // a triad in progress when reset is released is dropped, and two zeros re-frame the decoder
+  function automatic void reset_framing();
+    start("reset_framing");
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 50, 0);
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 70, 5);
+    run_to(LAST_BX);
+    expect_only(13, {20'b0, clct_field(5, 70, 4, 6)}, "reset_framing");
+  endfunction
+
+  // mild positive bend: centres -1, -1, 0, +1, +1, +2 around key 100
+  function automatic void mild_bend();
+    int centre[6] = '{-1, -1, 0, 1, 1, 2};
+    start("mild_bend");
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 100 + centre[layer], 12);
+    run_to(LAST_BX);
+    expect_only(20, {20'b0, clct_field(12, 100, 3, 6)}, "mild_bend");
+  endfunction
+
+  // two tracks eight half-strips apart survive ghost cancellation and are sorted by rank
+  function automatic void two_tracks();
+    start("two_tracks");
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 30, 10);
+    for (int layer = 0; layer < 5; layer++) put_triad(layer, 40, 10);
+    run_to(LAST_BX);
+    expect_only(18, {clct_field(10, 40, 4, 5), clct_field(10, 30, 4, 6)}, "two_tracks");
+  endfunction
+
+  // register reset values
+  function automatic void register_defaults();
+    start("register_defaults");
+    check(model.read('h0000) == 32'h434C_0701, $sformatf("ID %h", model.read('h0000)));
+    check(model.read('h0010) == 32'h6, $sformatf("INPUT_CTRL %h", model.read('h0010)));
+    check(model.read('h0012) == 32'h0114_0400, $sformatf("AUTOMASK_CTRL %h", model.read('h0012)));
+    check(model.read('h0020) == 32'h0032_0403, $sformatf("TRIG_CTRL %h", model.read('h0020)));
+    check(model.read('h0030) == 32'h0000_0062, $sformatf("FAST_CTRL %h", model.read('h0030)));
+    check(model.read('h0031) == 32'd3564, $sformatf("ORBIT %h", model.read('h0031)));
+    check(model.read('h0046) == 32'h100, $sformatf("CFEB_CTRL[6] %h", model.read('h0046)));
+    check(model.read('h0047) == 32'h0, $sformatf("CFEB_CTRL[7] %h", model.read('h0047)));
+    check(model.read('h0120) == 32'h070, $sformatf("PATTERN[4][0] %h", model.read('h0120)));
+    check(model.read('h0122) == 32'h020, $sformatf("PATTERN[4][2] %h", model.read('h0122)));
+    check(model.read('h010D) == 32'h700, $sformatf("PATTERN[1][5] %h", model.read('h010D)));
+    check(model.read('h0100) == 32'h380, $sformatf("PATTERN[0][0] %h", model.read('h0100)));
+    check(model.read('h0106) == 32'h0, $sformatf("PATTERN[0][6] %h", model.read('h0106)));
+  endfunction
+
+  initial begin
+    model = new(NUM_CFEBS);
+    register_defaults();
+    straight_track();
+    drift_zero();
+    masked_layer();
+    reset_framing();
+    mild_bend();
+    two_tracks();
+    if (errors == 0 && checks > 0) $display("TEST clct_ref_selftest PASSED (%0d checks)", checks);
+    else $display("TEST clct_ref_selftest FAILED: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule

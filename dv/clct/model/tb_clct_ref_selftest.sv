@@ -9,8 +9,9 @@ module tb_clct_ref_selftest;
   int errors = 0;
   int checks = 0;
 
-  // comparator pins of every BX, built per test
+  // comparator pins of every BX and BC reset samples, built per test
   bit [335:0] pins_of[int];
+  bit bc_reset_at[int];
 
   function automatic void check(bit condition, string message);
     checks++;
@@ -38,7 +39,7 @@ module tb_clct_ref_selftest;
   function automatic void run_to(int last_bx);
     for (int t = 0; t < 8 * (last_bx + 1); t++) begin
       bit [335:0] word = pins_of.exists(t / 8) ? pins_of[t/8] : '0;
-      model.cycle(word, 1'b0, 1'b0, 1'b0);
+      model.cycle(word, 1'b0, bc_reset_at.exists(t), 1'b0);
     end
   endfunction
 
@@ -58,6 +59,7 @@ module tb_clct_ref_selftest;
   function automatic void start(string name);
     $display("case %s", name);
     pins_of.delete();
+    bc_reset_at.delete();
     model.reset();
   endfunction
 
@@ -123,6 +125,78 @@ module tb_clct_ref_selftest;
     expect_only(18, {clct_field(10, 40, 4, 5), clct_field(10, 30, 4, 6)}, "two_tracks");
   endfunction
 
+  // drift delay lowered from 4 to 1 for validation BX 12 loses the pre-trigger of BX 10
+  function automatic void drift_lowered();
+    start("drift_lowered");
+    model.write('h0020, 32'h0034_0403, 1);
+    model.write('h0020, 32'h0031_0403, 16);
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 50, 10);
+    run_to(LAST_BX);
+    expect_only(-1, '0, "drift_lowered");
+    check(model.read('h0302) == 1, $sformatf("CNT_SKIPPED %0d", model.read('h0302)));
+  endfunction
+
+  // drift delay raised from 1 to 4 for validation BX 12 delays the pre-trigger of BX 11 by three BX
+  function automatic void drift_raised();
+    start("drift_raised");
+    model.write('h0020, 32'h0031_0403, 1);
+    model.write('h0020, 32'h0034_0403, 16);
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 50, 11);
+    run_to(LAST_BX);
+    expect_only(21, {20'b0, clct_field(11, 50, 4, 6)}, "drift_raised");
+    check(model.read('h0302) == 0, $sformatf("CNT_SKIPPED %0d", model.read('h0302)));
+  endfunction
+
+  // Key 52 pre-triggers in BX 10 on three layers of the first track and is validated in BX 12 on the
+  // second, where it wins the tie with key 50. Its survival then cancels key 53 of BX 11 in BX 13.
+  function automatic void ghost_previous();
+    start("ghost_previous");
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 50, 10);
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 52, 11);
+    run_to(LAST_BX);
+    check(model.pretriggers(10)[52] && model.pretriggers(11)[53], "pre-triggers of keys 52 and 53");
+    expect_only(18, {20'b0, clct_field(10, 52, 4, 6)}, "ghost_previous");
+  endfunction
+
+  // a BC reset accepted in BX 5 makes bxn(5) zero
+  function automatic void bc_reset();
+    start("bc_reset");
+    for (int t = 40; t < 44; t++) bc_reset_at[t] = 1'b1;
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 50, 10);
+    run_to(LAST_BX);
+    expect_only(18, {20'b0, clct_field(5, 50, 4, 6)}, "bc_reset");
+    check(model.bxn(4) == 4 && model.bxn(5) == 0, "bxn around the BC reset");
+  endfunction
+
+  // two start bits reach a hot threshold of 2 and mask the line from the next aligned BX
+  function automatic void hot_line();
+    int c = line_of(0, 50);
+    start("hot_line");
+    model.write('h0012, 32'h0102_0400, 1);
+    put_triad(0, 50, 2);
+    put_triad(0, 50, 5);
+    put_triad(0, 50, 8);
+    run_to(LAST_BX);
+    check(model.hit_masked(0, 50, 5) == 1'b0, "hot line masked at its second start");
+    check(model.hit_masked(0, 50, 6) == 1'b1, "hot line open after its second start");
+    check(model.read('h0280 + c / 32) == 32'(1) << (c % 32), $sformatf("AUTOMASK[%0d] %h", c / 32,
+                                                                      model.read('h0280 + c / 32)));
+    check(model.read('h0305) == 1, $sformatf("CNT_AUTOMASKED %0d", model.read('h0305)));
+    check(model.read('h0320 + 1) == 3, $sformatf("CNT_TRIADS[1] %0d", model.read('h0321)));
+  endfunction
+
+  // a sample phase change in BX 11 drops the triads that started in BX 10, and the decoders take
+  // the next track once they have read two zeros
+  function automatic void phase_change();
+    start("phase_change");
+    model.write('h0041, 32'h104, 11);
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 50, 10);
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 50, 16);
+    run_to(LAST_BX);
+    expect_only(24, {20'b0, clct_field(16, 50, 4, 6)}, "phase_change");
+    check(model.read('h0321) == 6, $sformatf("CNT_TRIADS[1] %0d", model.read('h0321)));
+  endfunction
+
   // register reset values
   function automatic void register_defaults();
     start("register_defaults");
@@ -150,6 +224,12 @@ module tb_clct_ref_selftest;
     reset_framing();
     mild_bend();
     two_tracks();
+    drift_lowered();
+    drift_raised();
+    ghost_previous();
+    bc_reset();
+    hot_line();
+    phase_change();
     if (errors == 0 && checks > 0) $display("TEST clct_ref_selftest PASSED (%0d checks)", checks);
     else $display("TEST clct_ref_selftest FAILED: %0d errors in %0d checks", errors, checks);
     $finish;

@@ -146,6 +146,8 @@ module tb_clct_input;
   longint persisted_bits;
   longint decoded_triads;
   longint automask_sets;
+  longint hot_sets;
+  longint stuck_sets;
   longint holds;
   longint masked_triads;
 
@@ -370,8 +372,12 @@ module tb_clct_input;
         if (hot_count[c] < 63) hot_count[c]++;
       end
     end
+    hot_sets += $countones(set_bits & ~model_automask);
     if (j == window_end - 1) begin
-      if (next.automask_enable) set_bits |= ~seen_zero;
+      if (next.automask_enable) begin
+        stuck_sets += $countones(~seen_zero & ~set_bits & ~model_automask);
+        set_bits |= ~seen_zero;
+      end
       seen_zero = '0;
       for (int c = 0; c < NUM_LINES; c++) hot_count[c] = 0;
       length = clamp_half_window(next.automask_window);
@@ -650,9 +656,9 @@ module tb_clct_input;
     endcase
 
     if (decoded_triads == 0 || persisted_bits == 0 || checked_bx == 0) fail("nothing was checked");
-    $display(
-        "checked %0d BX, %0d triads (%0d masked), %0d persisted bits, %0d automask sets, %0d holds",
-        checked_bx, decoded_triads, masked_triads, persisted_bits, automask_sets, holds);
+    $display("checked %0d BX, %0d triads (%0d masked), %0d persisted bits, %0d holds", checked_bx,
+             decoded_triads, masked_triads, persisted_bits, holds);
+    $display("automask sets %0d (%0d hot, %0d stuck)", automask_sets, hot_sets, stuck_sets);
     $display("TEST %s PASSED", selected);
     $finish;
   end

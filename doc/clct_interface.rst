@@ -113,15 +113,23 @@ triad, or held.
 * An idle decoder that reads a 1 at ``j`` takes a start bit at ``j``. It then reads ``s = B(c, j + 1)``
   and ``t = B(c, j + 2)`` and emits a triad of half-strip ``(q, s, t)`` with aligned BX ``j``, and is idle
   again for bit ``j + 3``.
-* A held decoder reads bits and counts consecutive 0 bits that are not reset bits. After the second such 0
-  in a row it is idle for the next bit. A held bit is never part of a triad.
+* A held decoder reads bits and counts consecutive 0 bits. A reset bit neither counts as a zero nor ends
+  a run of zeros. After the second 0 in a row it is idle for the next bit. A held bit is never part of a
+  triad.
 
-The decoders of a CFEB are held, and a triad in progress is dropped, from the first bit of each of these
-events:
+The decoders of a CFEB are held, and a triad in progress is dropped, from every aligned bit ``j`` that does
+not continue the stream of bit ``j - 1``:
 
-* reset: from aligned bit 0 (the reset bits that follow do not count as zeros);
-* the CFEB's sample phase, BX delay or enable in effect during BX ``k`` differs from that in effect during
-  BX ``k - 1``: from aligned bit ``k - 1``.
+* after reset, from aligned bit 0;
+* when the BX delay in effect during BX ``j + 1`` differs from that in effect during BX ``j``, because bits
+  are then repeated or skipped;
+* when the sample phase of the BX in which bit ``j`` was taken differs from that of the BX in which bit
+  ``j - 1`` was taken (a bit taken before reset has no sample phase and starts no hold);
+* when the enable in effect during BX ``j + 1`` differs from that in effect during BX ``j``.
+
+A change of BX delay or enable that takes effect in BX ``k`` therefore holds the decoders from aligned bit
+``k - 1``, and a change of sample phase that takes effect in BX ``k`` holds them from aligned bit
+``k + D``, the first bit taken with the new phase.
 
 Two 0 bits in a row are always followed by a start bit or an idle bit in a well-formed triad stream, so a
 decoder that has lost the framing finds it again. A line stuck high decodes one triad on its last
@@ -166,10 +174,22 @@ clear at every boundary.
 * When ``B(c, j)`` was 1 for every aligned BX of half-window ``i``, the bit is set at its end and masks
   from aligned BX ``(i + 1) HW``.
 
-A line that becomes hot or stuck is therefore masked within ``automask_window`` BX of its onset. Counting
-goes on while ``automask_enable`` is clear, but no bit is set then. The bits are sticky status and are
-cleared by writing 1 to them in the AUTOMASK registers. A bit that detection sets in the cycle of the
-clear stays set. A clear that takes effect in BX ``k`` applies from aligned BX ``k - 1``.
+A line that becomes hot or stuck is therefore masked within ``automask_window`` BX of its onset. The
+count reaches the threshold only in the aligned BX of the start bit that takes it from ``hot_threshold -
+1`` to ``hot_threshold``, so a threshold lowered below a count already made sets nothing until a later
+half-window. Counting goes on while ``automask_enable`` is clear, but no bit is set then. For aligned BX
+``j`` the enable and the threshold in effect during BX ``j + 1`` are used, and the half-window that starts
+at aligned BX ``b`` uses the window in effect during BX ``b``.
+
+The bits are sticky status and are cleared by writing 1 to them in the AUTOMASK registers. With ``S(c, j)``
+set when detection on aligned BX ``j`` sets the bit, and ``K(c, k)`` set when a clear of the bit takes
+effect in BX ``k``,
+
+``A(c, j) = (A(c, j - 1) | S(c, j - 1)) & ~K(c, j + 1)``,
+
+so a clear that takes effect in BX ``k`` applies from aligned BX ``k - 1``, and a detection on aligned BX
+``k - 1`` sets the bit again after it. CNT_AUTOMASKED counts every ``S(c, j)`` that finds its bit
+clear.
 
 Pattern finder
 --------------
@@ -456,8 +476,8 @@ Requests that meet
    * - BC reset and BX0 dated to one BX
      - The BX0 is checked after the BC reset, so it matches.
    * - Sample phase, BX delay or enable changed with triads in flight
-     - The CFEB's decoders drop the triads in progress and are held until two 0 bits in a row. No triad
-       is decoded from bits of the old and the new setting together.
+     - The CFEB's decoders drop the triads in progress at the first bit of the new setting and are held
+       until two 0 bits in a row. No triad is decoded from bits of the old and the new setting together.
    * - Hot mask, enable or automatic mask cleared with triads in flight
      - A triad whose start bit was masked never contributes.
    * - Hot mask or enable set with hits persisting

@@ -1,6 +1,7 @@
 +incdir+../rtl
 +incdir+model
 +incdir+unit
+../rtl/lia_common_pkg.sv
 ../rtl/lia_pkg.sv
 -y ../rtl
 +libext+.sv

@@ -1,3 +1,4 @@
+../rtl/lia_common_pkg.sv
 ../rtl/lia_pkg.sv
 ../rtl/lia_reg_pkg.sv
 ../rtl/lia_sync.sv

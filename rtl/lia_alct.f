@@ -1,4 +1,5 @@
 +incdir+.
+lia_common_pkg.sv
 lia_pkg.sv
 lia_reg_pkg.sv
 lia_sync.sv

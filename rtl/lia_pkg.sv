@@ -2,7 +2,7 @@ package lia_pkg;
 
   // chamber geometry
   localparam int MAX_SLICES = 7;
-  localparam int NUM_LAYERS = 6;
+  localparam int NUM_LAYERS = lia_common_pkg::NUM_LAYERS;
   localparam int SLICE_WIRE_GROUPS = 16;
   localparam int SLICE_CHANNELS = NUM_LAYERS * SLICE_WIRE_GROUPS;
   localparam int GROUP_CHANNELS = 16;
@@ -10,12 +10,12 @@ package lia_pkg;
   localparam int ENV_OFFSETS = 5;
 
   // timing
-  localparam int PHASES = 8;
-  localparam int PHASE_W = 3;
-  localparam int BXN_W = 12;
-  localparam int BX_FREE_W = 10;
-  localparam int L1A_NUM_W = 24;
-  localparam int DEFAULT_ORBIT = 3564;
+  localparam int PHASES = lia_common_pkg::PHASES;
+  localparam int PHASE_W = lia_common_pkg::PHASE_W;
+  localparam int BXN_W = lia_common_pkg::BXN_W;
+  localparam int BX_FREE_W = lia_common_pkg::BX_FREE_W;
+  localparam int L1A_NUM_W = lia_common_pkg::L1A_NUM_W;
+  localparam int DEFAULT_ORBIT = lia_common_pkg::DEFAULT_ORBIT;
 
   // lct
   localparam int KEY_W = 7;
@@ -46,12 +46,12 @@ package lia_pkg;
   localparam int SPY_BX = 16;
 
   // strobes, in the order used by every per-strobe vector
-  localparam int STROBE_BX0 = 0;
-  localparam int STROBE_BC_RESET = 1;
-  localparam int STROBE_L1A = 2;
-  localparam int STROBE_RESYNC = 3;
-  localparam int STROBE_TEST_PULSE = 4;
-  localparam int NUM_STROBES = 5;
+  localparam int STROBE_BX0 = lia_common_pkg::STROBE_BX0;
+  localparam int STROBE_BC_RESET = lia_common_pkg::STROBE_BC_RESET;
+  localparam int STROBE_L1A = lia_common_pkg::STROBE_L1A;
+  localparam int STROBE_RESYNC = lia_common_pkg::STROBE_RESYNC;
+  localparam int STROBE_TEST_PULSE = lia_common_pkg::STROBE_TEST_PULSE;
+  localparam int NUM_STROBES = lia_common_pkg::NUM_STROBES;
 
   // event word markers, bits 31:28
   localparam logic [3:0] MARKER_HEADER0 = 4'hA;
@@ -194,18 +194,10 @@ package lia_pkg;
     logic spy_arm;
   } cmd_t;
 
-  // fast control record of one BX, published in phase 4 of the next BX
-  typedef struct packed {
-    logic [BX_FREE_W-1:0] bx_free;
-    logic [BXN_W-1:0]     bxn;
-    logic                 l1a;
-    logic [L1A_NUM_W-1:0] l1a_number;
-    logic                 bx0;
-    logic                 bc_reset;
-    logic                 resync;
-    logic                 test_pulse;
-    logic                 bx0_error_flag;
-  } bx_rec_t;
+  // fast control record, settings and event pulses shared with the cathode block
+  typedef lia_common_pkg::bx_rec_t bx_rec_t;
+  typedef lia_common_pkg::fast_cfg_t fast_cfg_t;
+  typedef lia_common_pkg::fast_events_t fast_events_t;
 
   // event descriptor
   typedef struct packed {
@@ -228,13 +220,6 @@ package lia_pkg;
   } bin_summary_t;
 
   // event pulses for the counters, one cycle each
-  typedef struct packed {
-    logic [NUM_STROBES-1:0] accepted;
-    logic [NUM_STROBES-1:0] glitch;
-    logic [NUM_STROBES-1:0] too_wide;
-    logic                   bx0_error;
-  } fast_events_t;
-
   typedef struct packed {
     logic       pretrig;
     logic [1:0] lcts;

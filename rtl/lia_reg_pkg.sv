@@ -10,18 +10,18 @@ package lia_reg_pkg;
   endfunction
 
   // jtag
-  localparam int LIA_IR_LENGTH = 4;
-  localparam logic [3:0] LIA_IR_CAPTURE = 4'b0101;
-  localparam logic [3:0] LIA_IR_IDCODE = 4'h1;
-  localparam logic [3:0] LIA_IR_ADDRESS = 4'h2;
-  localparam logic [3:0] LIA_IR_WRITE = 4'h3;
-  localparam logic [3:0] LIA_IR_READ = 4'h4;
-  localparam logic [3:0] LIA_IR_WRITE_INC = 4'h5;
-  localparam logic [3:0] LIA_IR_READ_INC = 4'h6;
-  localparam logic [3:0] LIA_IR_BYPASS = 4'hF;
+  localparam int LIA_IR_LENGTH = lia_common_pkg::TAP_IR_LENGTH;
+  localparam logic [3:0] LIA_IR_CAPTURE = lia_common_pkg::TAP_IR_CAPTURE;
+  localparam logic [3:0] LIA_IR_IDCODE = lia_common_pkg::TAP_IR_IDCODE;
+  localparam logic [3:0] LIA_IR_ADDRESS = lia_common_pkg::TAP_IR_ADDRESS;
+  localparam logic [3:0] LIA_IR_WRITE = lia_common_pkg::TAP_IR_WRITE;
+  localparam logic [3:0] LIA_IR_READ = lia_common_pkg::TAP_IR_READ;
+  localparam logic [3:0] LIA_IR_WRITE_INC = lia_common_pkg::TAP_IR_WRITE_INC;
+  localparam logic [3:0] LIA_IR_READ_INC = lia_common_pkg::TAP_IR_READ_INC;
+  localparam logic [3:0] LIA_IR_BYPASS = lia_common_pkg::TAP_IR_BYPASS;
   localparam logic [31:0] LIA_IDCODE = {4'h1, 16'hA1C7, 11'h000, 1'b1};
-  localparam int LIA_ADDRESS_LENGTH = 16;
-  localparam int LIA_DATA_LENGTH = 32;
+  localparam int LIA_ADDRESS_LENGTH = lia_common_pkg::TAP_ADDRESS_LENGTH;
+  localparam int LIA_DATA_LENGTH = lia_common_pkg::TAP_DATA_LENGTH;
 
   // register addresses
   localparam logic [15:0] LIA_REG_ID = 16'h0000;

@@ -3,10 +3,10 @@
 # the proof follows them through time instead of cutting them.
 
 [gold]
-read_slang -D SYNTHESIS --top lia_fast rtl/lia_pkg.sv rtl/lia_sync.sv rtl/lia_tmr_copy.sv rtl/lia_tmr_reg.sv rtl/lia_fast_strobe.sv rtl/lia_fast.sv
+read_slang -D SYNTHESIS --top lia_fast rtl/lia_common_pkg.sv rtl/lia_pkg.sv rtl/lia_sync.sv rtl/lia_tmr_copy.sv rtl/lia_tmr_reg.sv rtl/lia_fast_strobe.sv rtl/lia_fast.sv
 
 [gate]
-read_slang -D SYNTHESIS --top lia_fast rtl/lia_pkg.sv rtl/lia_sync.sv rtl/lia_tmr_copy.sv rtl/lia_tmr_reg.sv rtl/lia_fast_strobe.sv mutant/lia_fast.sv
+read_slang -D SYNTHESIS --top lia_fast rtl/lia_common_pkg.sv rtl/lia_pkg.sv rtl/lia_sync.sv rtl/lia_tmr_copy.sv rtl/lia_tmr_reg.sv rtl/lia_fast_strobe.sv mutant/lia_fast.sv
 
 [script]
 hierarchy -top lia_fast

@@ -43,6 +43,7 @@ module lia_alct
 
   // configuration
   cfg_t cfg;
+  fast_cfg_t fast_cfg;
   cmd_t cmd;
   logic [NUM_CHANNELS-1:0] hot_mask;
   logic [NUM_CHANNELS-1:0] inject_pattern;
@@ -86,6 +87,16 @@ module lia_alct
   trig_events_t trig_events;
   match_events_t match_events;
 
+  always_comb begin
+    fast_cfg = '0;
+    fast_cfg.strobe_min_width = cfg.strobe_min_width;
+    fast_cfg.strobe_max_width = cfg.strobe_max_width;
+    fast_cfg.auto_resync = cfg.auto_resync;
+    fast_cfg.orbit_length = cfg.orbit_length;
+    fast_cfg.bxn_offset = cfg.bxn_offset;
+    fast_cfg.l1a_offset = cfg.l1a_offset;
+  end
+
   lia_fast u_fast (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -94,7 +105,7 @@ module lia_alct
       .i_l1a(i_l1a),
       .i_resync(i_resync),
       .i_test_pulse(i_test_pulse),
-      .i_cfg(cfg),
+      .i_cfg(fast_cfg),
       .o_phase(phase),
       .o_bx_free(bx_free),
       .o_bx_rec(bx_rec),

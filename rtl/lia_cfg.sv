@@ -80,7 +80,9 @@ module lia_cfg
   logic spy_rd_valid;
   logic [31:0] spy_rd_data;
 
-  lia_tap u_tap (
+  lia_tap #(
+      .IDCODE(LIA_IDCODE)
+  ) u_tap (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_tck(i_tck),

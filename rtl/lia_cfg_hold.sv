@@ -1,5 +1,5 @@
 module lia_cfg_hold
-  import lia_pkg::*;
+  import lia_common_pkg::*;
 (
     input  logic               i_clk,
     input  logic               i_rst_n,

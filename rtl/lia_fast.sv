@@ -1,5 +1,5 @@
 module lia_fast
-  import lia_pkg::*;
+  import lia_common_pkg::*;
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -8,10 +8,7 @@ module lia_fast
     input  logic                         i_l1a,
     input  logic                         i_resync,
     input  logic                         i_test_pulse,
-    // the shared configuration is read field by field
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                         i_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  fast_cfg_t                    i_cfg,
     output logic         [  PHASE_W-1:0] o_phase,
     output logic         [BX_FREE_W-1:0] o_bx_free,
     output bx_rec_t                      o_bx_rec,
@@ -229,7 +226,7 @@ module lia_fast
 
   lia_tmr_reg #(
       .WIDTH(L1A_NUM_W),
-      .RESET_VALUE(CFG_DEFAULT.l1a_offset)
+      .RESET_VALUE(FAST_CFG_DEFAULT.l1a_offset)
   ) u_l1a_count (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

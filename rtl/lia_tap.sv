@@ -1,6 +1,8 @@
 module lia_tap
-  import lia_reg_pkg::*;
-(
+  import lia_common_pkg::*;
+#(
+    parameter logic [31:0] IDCODE = 32'h0000_0001
+) (
     input  logic        i_clk,
     input  logic        i_rst_n,
     input  logic        i_tck,
@@ -39,7 +41,7 @@ module lia_tap
   } tap_state_e;
 
   // one more than the longest register, so the count saturates above every length
-  localparam int COUNT_MAX = LIA_DATA_LENGTH + 1;
+  localparam int COUNT_MAX = TAP_DATA_LENGTH + 1;
   localparam int COUNT_W = $clog2(COUNT_MAX + 1);
 
   logic tck;
@@ -52,10 +54,10 @@ module lia_tap
 
   tap_state_e state_r;
   tap_state_e state_nxt;
-  logic [LIA_IR_LENGTH-1:0] ir_r;
-  logic [LIA_IR_LENGTH-1:0] ir_shift_r;
-  logic [LIA_DATA_LENGTH-1:0] dr_shift_r;
-  logic [LIA_DATA_LENGTH-1:0] dr_shift_nxt;
+  logic [TAP_IR_LENGTH-1:0] ir_r;
+  logic [TAP_IR_LENGTH-1:0] ir_shift_r;
+  logic [TAP_DATA_LENGTH-1:0] dr_shift_r;
+  logic [TAP_DATA_LENGTH-1:0] dr_shift_nxt;
   logic [COUNT_W-1:0] shift_count_r;
   logic [15:0] address_r;
   logic [31:0] rd_data_r;
@@ -129,32 +131,32 @@ module lia_tap
   end
 
   // instruction decode, every unknown code is bypass
-  assign sel_idcode = (ir_r == LIA_IR_IDCODE);
-  assign sel_address = (ir_r == LIA_IR_ADDRESS);
-  assign sel_write = (ir_r == LIA_IR_WRITE) || (ir_r == LIA_IR_WRITE_INC);
-  assign sel_read = (ir_r == LIA_IR_READ) || (ir_r == LIA_IR_READ_INC);
-  assign sel_increment = (ir_r == LIA_IR_WRITE_INC) || (ir_r == LIA_IR_READ_INC);
+  assign sel_idcode = (ir_r == TAP_IR_IDCODE);
+  assign sel_address = (ir_r == TAP_IR_ADDRESS);
+  assign sel_write = (ir_r == TAP_IR_WRITE) || (ir_r == TAP_IR_WRITE_INC);
+  assign sel_read = (ir_r == TAP_IR_READ) || (ir_r == TAP_IR_READ_INC);
+  assign sel_increment = (ir_r == TAP_IR_WRITE_INC) || (ir_r == TAP_IR_READ_INC);
 
   always_comb begin
     if (sel_idcode || sel_write || sel_read) begin
-      dr_length = LIA_DATA_LENGTH;
+      dr_length = TAP_DATA_LENGTH;
     end else if (sel_address) begin
-      dr_length = LIA_ADDRESS_LENGTH;
+      dr_length = TAP_ADDRESS_LENGTH;
     end else begin
       dr_length = 1;
     end
   end
 
   assign dr_commit = (int'(shift_count_r) >= dr_length);
-  assign ir_commit = (int'(shift_count_r) >= LIA_IR_LENGTH);
+  assign ir_commit = (int'(shift_count_r) >= TAP_IR_LENGTH);
 
   // data register shift, new bit enters at the top of the selected length
   always_comb begin
     dr_shift_nxt = dr_shift_r >> 1;
     if (sel_idcode || sel_write || sel_read) begin
-      dr_shift_nxt[LIA_DATA_LENGTH-1] = tdi;
+      dr_shift_nxt[TAP_DATA_LENGTH-1] = tdi;
     end else if (sel_address) begin
-      dr_shift_nxt[LIA_ADDRESS_LENGTH-1] = tdi;
+      dr_shift_nxt[TAP_ADDRESS_LENGTH-1] = tdi;
     end else begin
       dr_shift_nxt[0] = tdi;
     end
@@ -168,16 +170,16 @@ module lia_tap
       shift_count_r <= '0;
     end else if (rise) begin
       if (state_r == CAPTURE_IR) begin
-        ir_shift_r <= LIA_IR_CAPTURE;
+        ir_shift_r <= TAP_IR_CAPTURE;
         shift_count_r <= '0;
       end
       if (state_r == SHIFT_IR) begin
-        ir_shift_r <= {tdi, ir_shift_r[LIA_IR_LENGTH-1:1]};
+        ir_shift_r <= {tdi, ir_shift_r[TAP_IR_LENGTH-1:1]};
       end
       if (state_r == CAPTURE_DR) begin
         shift_count_r <= '0;
         if (sel_idcode) begin
-          dr_shift_r <= LIA_IDCODE;
+          dr_shift_r <= IDCODE;
         end else if (sel_address) begin
           dr_shift_r <= {16'h0000, address_r};
         end else if (sel_read) begin
@@ -198,9 +200,9 @@ module lia_tap
   // instruction, updated on the falling edge in update-ir
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !trst_n) begin
-      ir_r <= LIA_IR_IDCODE;
+      ir_r <= TAP_IR_IDCODE;
     end else if (state_r == TEST_LOGIC_RESET) begin
-      ir_r <= LIA_IR_IDCODE;
+      ir_r <= TAP_IR_IDCODE;
     end else if (fall && state_r == UPDATE_IR && ir_commit) begin
       ir_r <= ir_shift_r;
     end
@@ -225,7 +227,7 @@ module lia_tap
       end
       if (fall && state_r == UPDATE_DR && dr_commit) begin
         if (sel_address) begin
-          address_r <= dr_shift_r[LIA_ADDRESS_LENGTH-1:0];
+          address_r <= dr_shift_r[TAP_ADDRESS_LENGTH-1:0];
         end
         if (sel_write) begin
           wr_req_r  <= 1'b1;

@@ -18,6 +18,7 @@ lia_pattern_count.sv
 lia_pattern_pretrig.sv
 lia_pattern.sv
 lia_ghost.sv
+lia_best_two.sv
 lia_sort.sv
 lia_ghost_sort.sv
 lia_ring.sv

@@ -1,37 +1,39 @@
 module lia_ghost
-  import lia_pkg::*;
+  import lia_common_pkg::*;
 #(
-    parameter int NUM_SLICES = 7,
-    parameter logic [PHASE_W-1:0] COMPARE_PHASE = 3'd2,
-    parameter logic [PHASE_W-1:0] SELECT_PHASE = 3'd3,
-    localparam int NUM_KEYS = NUM_SLICES * SLICE_WIRE_GROUPS
+    parameter  int                 NUM_KEYS      = 112,
+    parameter  int                 RANK_W        = 4,
+    parameter  int                 DATA_W        = 1,
+    parameter  int                 MAX_DISTANCE  = 3,
+    parameter  logic [PHASE_W-1:0] COMPARE_PHASE = 3'd2,
+    parameter  logic [PHASE_W-1:0] SELECT_PHASE  = 3'd3,
+    localparam int                 DISTANCE_W    = $clog2(MAX_DISTANCE + 1)
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic  [ PHASE_W-1:0] i_phase,
-    input  logic  [         1:0] i_ghost_distance,
-    input  cand_t [NUM_KEYS-1:0] i_cand,
-    output cand_t [NUM_KEYS-1:0] o_survivor
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic [   PHASE_W-1:0]             i_phase,
+    input  logic [DISTANCE_W-1:0]             i_distance,
+    input  logic [  NUM_KEYS-1:0][RANK_W-1:0] i_rank,
+    input  logic [  NUM_KEYS-1:0][DATA_W-1:0] i_data,
+    output logic [  NUM_KEYS-1:0][RANK_W-1:0] o_survivor_rank,
+    output logic [  NUM_KEYS-1:0][DATA_W-1:0] o_survivor_data
 );
 
-  localparam int MAX_DISTANCE = 3;
-
-  logic  [NUM_KEYS-1:0] beaten_nxt;
-  logic  [NUM_KEYS-1:0] beaten_r;
-  cand_t [NUM_KEYS-1:0] cand_r;
+  logic [NUM_KEYS-1:0] beaten_nxt;
+  logic [NUM_KEYS-1:0] beaten_r;
+  logic [NUM_KEYS-1:0][RANK_W-1:0] rank_r;
+  logic [NUM_KEYS-1:0][DATA_W-1:0] data_r;
 
   // neighbour comparison against this BX and the survivors of the previous BX
   always_comb begin
     for (int k = 0; k < NUM_KEYS; k++) begin
       beaten_nxt[k] = 1'b0;
       for (int o = -MAX_DISTANCE; o <= MAX_DISTANCE; o++) begin
-        if (k + o >= 0 && k + o < NUM_KEYS && (o < 0 ? -o : o) <= int'(i_ghost_distance)) begin
-          if (o != 0 && i_cand[k+o].valid
-              && (i_cand[k+o].layers > i_cand[k].layers
-                  || (i_cand[k+o].layers == i_cand[k].layers && o > 0))) begin
+        if (k + o >= 0 && k + o < NUM_KEYS && (o < 0 ? -o : o) <= int'(i_distance)) begin
+          if (o != 0 && (i_rank[k+o] > i_rank[k] || (i_rank[k+o] == i_rank[k] && o > 0))) begin
             beaten_nxt[k] = 1'b1;
           end
-          if (o_survivor[k+o].valid && o_survivor[k+o].layers >= i_cand[k].layers) begin
+          if (o_survivor_rank[k+o] >= i_rank[k]) begin
             beaten_nxt[k] = 1'b1;
           end
         end
@@ -41,10 +43,12 @@ module lia_ghost
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cand_r   <= '0;
+      rank_r   <= '0;
+      data_r   <= '0;
       beaten_r <= '0;
     end else if (i_phase == COMPARE_PHASE) begin
-      cand_r   <= i_cand;
+      rank_r   <= i_rank;
+      data_r   <= i_data;
       beaten_r <= beaten_nxt;
     end
   end
@@ -52,17 +56,26 @@ module lia_ghost
   // the survivors stay in place for a BX and are the previous BX for the next compare
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_survivor <= '0;
+      o_survivor_rank <= '0;
+      o_survivor_data <= '0;
     end else if (i_phase == SELECT_PHASE) begin
       for (int k = 0; k < NUM_KEYS; k++) begin
-        o_survivor[k] <= (cand_r[k].valid && !beaten_r[k]) ? cand_r[k] : '0;
+        if (rank_r[k] != '0 && !beaten_r[k]) begin
+          o_survivor_rank[k] <= rank_r[k];
+          o_survivor_data[k] <= data_r[k];
+        end else begin
+          o_survivor_rank[k] <= '0;
+          o_survivor_data[k] <= '0;
+        end
       end
     end
   end
 
 `ifndef SYNTHESIS
   logic [ PHASE_W-1:0] phase_q;
+  logic [NUM_KEYS-1:0] present;
   logic [NUM_KEYS-1:0] crowded;
+  logic [NUM_KEYS-1:0] foreign;
 
   always_ff @(posedge i_clk) begin
     phase_q <= i_phase;
@@ -70,10 +83,14 @@ module lia_ghost
 
   always_comb begin
     for (int k = 0; k < NUM_KEYS; k++) begin
+      present[k] = (o_survivor_rank[k] != '0);
+      foreign[k] = present[k] ? (o_survivor_rank[k] != rank_r[k] || o_survivor_data[k] != data_r[k])
+                              : (o_survivor_data[k] != '0);
+    end
+    for (int k = 0; k < NUM_KEYS; k++) begin
       crowded[k] = 1'b0;
       for (int o = 1; o <= MAX_DISTANCE; o++) begin
-        if (k + o < NUM_KEYS && o <= int'(i_ghost_distance)
-            && o_survivor[k].valid && o_survivor[k+o].valid) begin
+        if (k + o < NUM_KEYS && o <= int'(i_distance) && present[k] && present[k+o]) begin
           crowded[k] = 1'b1;
         end
       end
@@ -87,7 +104,7 @@ module lia_ghost
 
   a_survivor_from_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_q == SELECT_PHASE |-> (o_survivor & ~cand_r) == '0);
+      phase_q == SELECT_PHASE |-> foreign == '0);
 `endif
 
 endmodule

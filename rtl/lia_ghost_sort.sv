@@ -32,6 +32,16 @@ module lia_ghost_sort
   localparam logic [PHASE_W-1:0] LCT_FIRST_PHASE = 3'd0;
   localparam logic [PHASE_W-1:0] OUTPUT_PHASE = LCT_FIRST_PHASE - 1'b1;
 
+  // the anode ranks ghosts by layer count alone and carries the accelerator bit
+  typedef struct packed {
+    logic valid;
+    logic [2:0] layers;
+  } ghost_rank_t;
+
+  ghost_rank_t [NUM_KEYS-1:0] cand_rank;
+  logic [NUM_KEYS-1:0] cand_accel;
+  ghost_rank_t [NUM_KEYS-1:0] survivor_rank;
+  logic [NUM_KEYS-1:0] survivor_accel;
   cand_t [NUM_KEYS-1:0] survivor;
   cand_t best;
   cand_t second;
@@ -56,17 +66,34 @@ module lia_ghost_sort
     return lct;
   endfunction
 
+  always_comb begin
+    for (int k = 0; k < NUM_KEYS; k++) begin
+      cand_rank[k] = i_cand[k].valid ? '{valid: 1'b1, layers: i_cand[k].layers} : '0;
+      cand_accel[k] = i_cand[k].accel;
+      survivor[k] = '{
+          valid: survivor_rank[k].valid,
+          layers: survivor_rank[k].layers,
+          accel: survivor_accel[k]
+      };
+    end
+  end
+
   lia_ghost #(
-      .NUM_SLICES(NUM_SLICES),
+      .NUM_KEYS(NUM_KEYS),
+      .RANK_W($bits(ghost_rank_t)),
+      .DATA_W(1),
+      .MAX_DISTANCE(3),
       .COMPARE_PHASE(COMPARE_PHASE),
       .SELECT_PHASE(SELECT_PHASE)
   ) u_ghost (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_phase(i_phase),
-      .i_ghost_distance(i_cfg.ghost_distance),
-      .i_cand(i_cand),
-      .o_survivor(survivor)
+      .i_distance(i_cfg.ghost_distance),
+      .i_rank(cand_rank),
+      .i_data(cand_accel),
+      .o_survivor_rank(survivor_rank),
+      .o_survivor_data(survivor_accel)
   );
 
   lia_sort #(

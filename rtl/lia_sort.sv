@@ -16,10 +16,6 @@ module lia_sort
     output logic       [   KEY_W-1:0] o_second_key
 );
 
-  localparam int STAGES = 4;
-  localparam int LEVELS = $clog2(NUM_KEYS);
-  localparam int LEAVES = 1 << LEVELS;
-  localparam int NODES = 2 * LEAVES;
   localparam int LAYERS_W = $clog2(NUM_LAYERS + 1);
 
   typedef struct packed {
@@ -28,114 +24,52 @@ module lia_sort
     logic preferred;
   } rank_t;
 
-  typedef struct packed {
-    rank_t rank;
-    logic accel;
-    logic [KEY_W-1:0] key;
-  } entry_t;
+  rank_t [NUM_KEYS-1:0] rank;
+  logic [NUM_KEYS-1:0] accel;
+  // the preference bit only orders the sort
+  /* verilator lint_off UNUSEDSIGNAL */
+  rank_t best_rank;
+  rank_t second_rank;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic best_accel;
+  logic second_accel;
 
-  typedef struct packed {
-    entry_t second;
-    entry_t best;
-  } pair_t;
-
-  // last merge level of a stage, spread so that every stage has at least one level
-  function automatic int stage_end(int stage);
-    return (LEVELS * (stage + 1) + STAGES - 1) / STAGES;
-  endfunction
-
-  function automatic int stage_of_level(int level);
-    int stage;
-    stage = -1;
-    for (int s = 0; s < STAGES; s++) begin
-      if (stage_end(s) == level) begin
-        stage = s;
+  // anode rank
+  always_comb begin
+    for (int k = 0; k < NUM_KEYS; k++) begin
+      rank[k] = '0;
+      if (i_survivor[k].valid) begin
+        rank[k].valid = 1'b1;
+        rank[k].layers = i_survivor[k].layers;
+        rank[k].preferred = i_survivor[k].accel ? i_pref_mode == PREF_ACCEL
+                                                : i_pref_mode == PREF_COLLISION;
       end
-    end
-    return stage;
-  endfunction
-
-  // the right-hand pair holds the higher keys, so it wins every tie in rank
-  function automatic pair_t merge(pair_t low, pair_t high);
-    pair_t result;
-    if (high.best.rank >= low.best.rank) begin
-      result.best   = high.best;
-      result.second = (high.second.rank >= low.best.rank) ? high.second : low.best;
-    end else begin
-      result.best   = low.best;
-      result.second = (high.best.rank >= low.second.rank) ? high.best : low.second;
-    end
-    return result;
-  endfunction
-
-  pair_t node[1:NODES-1];
-
-  // leaves
-  for (genvar k = 0; k < LEAVES; k++) begin : g_leaf
-    if (k < NUM_KEYS) begin : g_key
-      entry_t entry;
-      always_comb begin
-        entry = '0;
-        if (i_survivor[k].valid) begin
-          entry.rank.valid = 1'b1;
-          entry.rank.layers = i_survivor[k].layers;
-          entry.rank.preferred = i_survivor[k].accel ? i_pref_mode == PREF_ACCEL
-                                                     : i_pref_mode == PREF_COLLISION;
-          entry.accel = i_survivor[k].accel;
-          entry.key = KEY_W'(k);
-        end
-      end
-      assign node[LEAVES+k] = '{second: '0, best: entry};
-    end else begin : g_pad
-      assign node[LEAVES+k] = '0;
+      accel[k] = i_survivor[k].accel;
     end
   end
 
-  // merge tree, heap order, registered at the last level of each stage
-  for (genvar i = 1; i < LEAVES; i++) begin : g_node
-    localparam int LEVEL = LEVELS - $clog2(i + 1) + 1;
-    localparam int STAGE = stage_of_level(LEVEL);
-    pair_t merged;
-    assign merged = merge(node[2*i], node[2*i+1]);
-    if (STAGE >= 0) begin : g_reg
-      localparam logic [PHASE_W-1:0] LOAD_PHASE = PHASE_W'(FIRST_PHASE + STAGE);
-      pair_t merged_r;
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          merged_r <= '0;
-        end else if (i_phase == LOAD_PHASE) begin
-          merged_r <= merged;
-        end
-      end
-      assign node[i] = merged_r;
-    end else begin : g_comb
-      assign node[i] = merged;
-    end
-  end
+  lia_best_two #(
+      .NUM_ITEMS(NUM_KEYS),
+      .RANK_W($bits(rank_t)),
+      .DATA_W(1),
+      .STAGES(4),
+      .FIRST_PHASE(FIRST_PHASE),
+      .INDEX_W(KEY_W)
+  ) u_best_two (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_phase(i_phase),
+      .i_rank(rank),
+      .i_data(accel),
+      .o_best_rank(best_rank),
+      .o_best_data(best_accel),
+      .o_best_index(o_best_key),
+      .o_second_rank(second_rank),
+      .o_second_data(second_accel),
+      .o_second_index(o_second_key)
+  );
 
-  assign o_best = '{
-          valid: node[1].best.rank.valid,
-          layers: node[1].best.rank.layers,
-          accel: node[1].best.accel
-      };
-  assign o_best_key = node[1].best.key;
-  assign o_second = '{
-          valid: node[1].second.rank.valid,
-          layers: node[1].second.rank.layers,
-          accel: node[1].second.accel
-      };
-  assign o_second_key = node[1].second.key;
-
-`ifndef SYNTHESIS
-  a_root_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      node[1].second.rank.valid
-      |-> node[1].best.rank.valid
-          && {node[1].best.rank, node[1].best.key} > {node[1].second.rank, node[1].second.key});
-
-  a_root_keys :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      node[1].second.rank.valid |-> node[1].best.key != node[1].second.key);
-`endif
+  assign o_best   = '{valid: best_rank.valid, layers: best_rank.layers, accel: best_accel};
+  assign o_second = '{valid: second_rank.valid, layers: second_rank.layers, accel: second_accel};
 
 endmodule

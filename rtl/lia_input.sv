@@ -93,7 +93,9 @@ module lia_input
   logic [9:0] newly_masked;
 
   lia_input_automask #(
-      .NUM_SLICES(NUM_SLICES)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .CAPTURE_PHASE(3'd4),
+      .HALF_WINDOW_DEFAULT(15'(CFG_DEFAULT.automask_window >> 1))
   ) u_automask (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

@@ -1,9 +1,9 @@
 module lia_input_automask
-  import lia_pkg::*;
+  import lia_common_pkg::*;
 #(
-    parameter  int NUM_SLICES   = 7,
-    localparam int NUM_CHANNELS = NUM_SLICES * SLICE_CHANNELS,
-    localparam int NUM_GROUPS   = NUM_SLICES * NUM_LAYERS
+    parameter int                 NUM_CHANNELS        = 672,
+    parameter logic [PHASE_W-1:0] CAPTURE_PHASE       = 3'd4,
+    parameter logic [       14:0] HALF_WINDOW_DEFAULT = 15'd512
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -18,11 +18,10 @@ module lia_input_automask
     output logic [             9:0] o_newly_masked
 );
 
-  localparam logic [PHASE_W-1:0] CAPTURE_PHASE = PHASE_W'(4);
   localparam int HALF_W = 15;
   localparam int COUNT_W = 6;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
-  localparam logic [HALF_W-1:0] HALF_DEFAULT = HALF_W'(CFG_DEFAULT.automask_window >> 1);
+  localparam logic [HALF_W-1:0] HALF_DEFAULT = HALF_WINDOW_DEFAULT;
 
   logic capture;
   assign capture = (i_phase == CAPTURE_PHASE);
@@ -111,35 +110,53 @@ module lia_input_automask
 
   assign o_automask = automask;
 
-  // count of newly set bits, one adder level per cycle
+  // count of newly set bits in groups of 16 and sums of 6 groups, one adder level per cycle
+  localparam int GROUP_CHANNELS = 16;
+  localparam int NUM_GROUPS = (NUM_CHANNELS + GROUP_CHANNELS - 1) / GROUP_CHANNELS;
+  localparam int SUM_GROUPS = 6;
+  localparam int NUM_SUMS = (NUM_GROUPS + SUM_GROUPS - 1) / SUM_GROUPS;
+
+  logic [NUM_GROUPS*GROUP_CHANNELS-1:0] newly_padded;
   logic [NUM_GROUPS-1:0][4:0] group_count_r;
-  logic [NUM_SLICES-1:0][6:0] slice_count_r;
+  logic [NUM_SUMS*SUM_GROUPS-1:0][4:0] group_count;
+  logic [NUM_SUMS-1:0][6:0] sum_count_r;
+  logic [NUM_SUMS-1:0][6:0] sum_count;
   logic [9:0] total_count_r;
   logic [9:0] total_count;
 
   always_comb begin
+    newly_padded = '0;
+    newly_padded[NUM_CHANNELS-1:0] = newly;
+    group_count = '0;
+    group_count[NUM_GROUPS-1:0] = group_count_r;
+    for (int s = 0; s < NUM_SUMS; s++) begin
+      sum_count[s] = '0;
+      for (int g = 0; g < SUM_GROUPS; g++) begin
+        sum_count[s] = sum_count[s] + 7'(group_count[s*SUM_GROUPS+g]);
+      end
+    end
     total_count = '0;
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      total_count = total_count + 10'(slice_count_r[s]);
+    for (int s = 0; s < NUM_SUMS; s++) begin
+      total_count = total_count + 10'(sum_count_r[s]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       group_count_r <= '0;
-      slice_count_r <= '0;
+      sum_count_r   <= '0;
       total_count_r <= '0;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        group_count_r[g] <= 5'($countones(newly[g*GROUP_CHANNELS+:GROUP_CHANNELS]));
+        group_count_r[g] <= 5'($countones(newly_padded[g*GROUP_CHANNELS+:GROUP_CHANNELS]));
       end
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        slice_count_r[s] <= 7'(group_count_r[s*NUM_LAYERS+0]) + 7'(group_count_r[s*NUM_LAYERS+1])
-            + 7'(group_count_r[s*NUM_LAYERS+2]) + 7'(group_count_r[s*NUM_LAYERS+3])
-            + 7'(group_count_r[s*NUM_LAYERS+4]) + 7'(group_count_r[s*NUM_LAYERS+5]);
-      end
+      sum_count_r   <= sum_count;
       total_count_r <= total_count;
     end
+  end
+
+  if (NUM_CHANNELS < 1 || NUM_CHANNELS > 1023) begin : g_unsupported
+    $error("lia_input_automask: %0d channels overflow the 10-bit count", NUM_CHANNELS);
   end
 
   assign o_newly_masked = total_count_r;

@@ -62,8 +62,14 @@ module lia_clct_cfg_read
   assign fast = i_cfg.fast;
   assign pattern_index = i_rd_addr[PATTERN_INDEX_W-1:0];
   assign array_index = i_rd_addr[ARRAY_SHIFT-1:0];
-  assign hot_mask_words = (MASK_WORDS * 32)'(i_hot_mask);
-  assign automask_words = (MASK_WORDS * 32)'(i_automask);
+
+  // mask words, bits above the last line read zero
+  always_comb begin
+    hot_mask_words = '0;
+    automask_words = '0;
+    hot_mask_words[NUM_LINES-1:0] = i_hot_mask;
+    automask_words[NUM_LINES-1:0] = i_automask;
+  end
 
   // address decode
   always_comb begin

@@ -8,8 +8,6 @@ typedef struct packed {
 
 class lia_clct_ref_regs;
 
-  localparam int MAX_LINES = MAX_CFEBS * CFEB_LINES;
-
   // register addresses
   localparam int ADDR_ID = 'h0000;
   localparam int ADDR_SCRATCH = 'h0001;

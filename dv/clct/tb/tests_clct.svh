@@ -1,0 +1,1243 @@
+// register map of the specification
+localparam int ADDR_ID = 'h0000;
+localparam int ADDR_SCRATCH = 'h0001;
+localparam int ADDR_STATUS = 'h0002;
+localparam int ADDR_COMMAND = 'h0003;
+localparam int ADDR_INPUT_CTRL = 'h0010;
+localparam int ADDR_AUTOMASK_CTRL = 'h0012;
+localparam int ADDR_TRIG_CTRL = 'h0020;
+localparam int ADDR_FAST_CTRL = 'h0030;
+localparam int ADDR_ORBIT = 'h0031;
+localparam int ADDR_CFEB_CTRL = 'h0040;
+localparam int ADDR_PATTERN = 'h0100;
+localparam int ADDR_HOT_MASK = 'h0200;
+localparam int ADDR_AUTOMASK = 'h0280;
+localparam int ADDR_CNT_PRETRIG = 'h0300;
+localparam int ADDR_CNT_CLCT = 'h0301;
+localparam int ADDR_CNT_SKIPPED = 'h0302;
+localparam int ADDR_CNT_BX0_ERROR = 'h0303;
+localparam int ADDR_CNT_UPSET = 'h0304;
+localparam int ADDR_CNT_AUTOMASKED = 'h0305;
+localparam int ADDR_CNT_GLITCH = 'h0310;
+localparam int ADDR_CNT_TOO_WIDE = 'h0318;
+localparam int ADDR_CNT_TRIADS = 'h0320;
+localparam int ADDR_CNT_TRANSITIONS = 'h0340;
+localparam int MASK_WORDS = (NUM_LINES + 31) / 32;
+localparam bit [31:0] IDCODE = {4'h1, 16'hC1C7, 11'h000, 1'b1};
+
+localparam bit [31:0] TRIG_CTRL_DEFAULT = 32'h0032_0403;
+localparam bit [31:0] CFEB_CTRL_DEFAULT = 32'h0000_0100;
+localparam int ORBIT_DEFAULT = 3564;
+
+typedef enum int {
+  ACCESS_NONE,
+  ACCESS_RO,
+  ACCESS_RW,
+  ACCESS_WO,
+  ACCESS_W1C,
+  ACCESS_WC
+} access_e;
+
+typedef struct {
+  string name;
+  access_e access;
+  bit [31:0] reset;
+  bit [31:0] mask;
+} reg_spec_t;
+
+// power-up pattern of bend n on layer L, typed from the specification's table
+function automatic bit [10:0] spec_pattern(int n, int layer);
+  int centre = lia_clct_tb_chamber::BEND[n][layer];
+  bit [10:0] mask = '0;
+  if (layer == CLCT_KEY_LAYER) begin
+    mask[5] = 1'b1;
+    return mask;
+  end
+  for (int o = centre - 1; o <= centre + 1; o++) mask[o+5] = 1'b1;
+  return mask;
+endfunction
+
+function automatic reg_spec_t spec_reg(int addr);
+  reg_spec_t r = '{name: "", access : ACCESS_NONE, reset: '0, mask: '0};
+  case (addr)
+    ADDR_ID: r = '{"ID", ACCESS_RO, {8'h43, 8'h4C, 8'(NUM_CFEBS), 8'h01}, '0};
+    ADDR_SCRATCH: r = '{"SCRATCH", ACCESS_RW, '0, '1};
+    ADDR_STATUS: r = '{"STATUS", ACCESS_RO, '0, '0};
+    ADDR_COMMAND: r = '{"COMMAND", ACCESS_WO, '0, '0};
+    ADDR_INPUT_CTRL: r = '{"INPUT_CTRL", ACCESS_RW, 32'd6, 32'h0000_000F};
+    ADDR_AUTOMASK_CTRL: r = '{"AUTOMASK_CTRL", ACCESS_RW, 32'h0114_0400, 32'h013F_FFFF};
+    ADDR_TRIG_CTRL: r = '{"TRIG_CTRL", ACCESS_RW, TRIG_CTRL_DEFAULT, 32'h007F_7777};
+    ADDR_FAST_CTRL: r = '{"FAST_CTRL", ACCESS_RW, 32'h0000_0062, 32'h0000_01FF};
+    ADDR_ORBIT: r = '{"ORBIT", ACCESS_RW, 32'(ORBIT_DEFAULT), 32'h0FFF_0FFF};
+    ADDR_CNT_PRETRIG: r = '{"CNT_PRETRIG", ACCESS_WC, '0, '0};
+    ADDR_CNT_CLCT: r = '{"CNT_CLCT", ACCESS_WC, '0, '0};
+    ADDR_CNT_SKIPPED: r = '{"CNT_SKIPPED", ACCESS_WC, '0, '0};
+    ADDR_CNT_BX0_ERROR: r = '{"CNT_BX0_ERROR", ACCESS_WC, '0, '0};
+    ADDR_CNT_UPSET: r = '{"CNT_UPSET", ACCESS_WC, '0, '0};
+    ADDR_CNT_AUTOMASKED: r = '{"CNT_AUTOMASKED", ACCESS_WC, '0, '0};
+    default: begin
+      if (addr >= ADDR_CFEB_CTRL && addr < ADDR_CFEB_CTRL + NUM_CFEBS)
+        r = '{
+            $sformatf("CFEB_CTRL[%0d]", addr - ADDR_CFEB_CTRL),
+            ACCESS_RW,
+            CFEB_CTRL_DEFAULT,
+            32'h0000_0177
+        };
+      else if (addr >= ADDR_PATTERN && addr < ADDR_PATTERN + 8 * NUM_PATTERNS &&
+               (addr - ADDR_PATTERN) % 8 < NUM_LAYERS)
+        r = '{
+            $sformatf("PATTERN[%0d][%0d]", (addr - ADDR_PATTERN) / 8, (addr - ADDR_PATTERN) % 8),
+            ACCESS_RW,
+            32'(spec_pattern((addr - ADDR_PATTERN) / 8, (addr - ADDR_PATTERN) % 8)),
+            32'h0000_07FF
+        };
+      else if (addr >= ADDR_HOT_MASK && addr < ADDR_HOT_MASK + MASK_WORDS)
+        r = '{
+            $sformatf("HOT_MASK[%0d]", addr - ADDR_HOT_MASK),
+            ACCESS_RW,
+            '0,
+            line_word_mask(addr - ADDR_HOT_MASK)
+        };
+      else if (addr >= ADDR_AUTOMASK && addr < ADDR_AUTOMASK + MASK_WORDS)
+        r = '{
+            $sformatf("AUTOMASK[%0d]", addr - ADDR_AUTOMASK),
+            ACCESS_W1C,
+            '0,
+            line_word_mask(addr - ADDR_AUTOMASK)
+        };
+      else if (addr >= ADDR_CNT_GLITCH && addr < ADDR_CNT_GLITCH + NUM_STROBES &&
+               addr - ADDR_CNT_GLITCH != STROBE_L1A && addr - ADDR_CNT_GLITCH != STROBE_TEST_PULSE)
+        r = '{$sformatf("CNT_GLITCH[%0d]", addr - ADDR_CNT_GLITCH), ACCESS_WC, '0, '0};
+      else if (addr >= ADDR_CNT_TOO_WIDE && addr < ADDR_CNT_TOO_WIDE + NUM_STROBES &&
+               addr - ADDR_CNT_TOO_WIDE != STROBE_L1A &&
+               addr - ADDR_CNT_TOO_WIDE != STROBE_TEST_PULSE)
+        r = '{$sformatf("CNT_TOO_WIDE[%0d]", addr - ADDR_CNT_TOO_WIDE), ACCESS_WC, '0, '0};
+      else if (addr >= ADDR_CNT_TRIADS && addr < ADDR_CNT_TRIADS + NUM_CFEBS)
+        r = '{$sformatf("CNT_TRIADS[%0d]", addr - ADDR_CNT_TRIADS), ACCESS_WC, '0, '0};
+      else if (addr >= ADDR_CNT_TRANSITIONS && addr < ADDR_CNT_TRANSITIONS + 8 * NUM_CFEBS)
+        r = '{
+            $sformatf(
+                "CNT_TRANSITIONS[%0d][%0d]",
+                (
+                addr - ADDR_CNT_TRANSITIONS
+                ) / 8,
+                (
+                addr - ADDR_CNT_TRANSITIONS
+                ) % 8
+            ),
+            ACCESS_WC,
+            '0,
+            '0
+        };
+    end
+  endcase
+  return r;
+endfunction
+
+function automatic bit [31:0] line_word_mask(int word);
+  bit [31:0] mask = '0;
+  for (int i = 0; i < 32; i++) mask[i] = (32 * word + i < NUM_LINES);
+  return mask;
+endfunction
+
+function automatic string reg_name(int addr);
+  reg_spec_t r = spec_reg(addr);
+  return (r.access == ACCESS_NONE) ? $sformatf("0x%04x", addr) : r.name;
+endfunction
+
+// settings as written by the tests
+bit [31:0] trig_ctrl = TRIG_CTRL_DEFAULT;
+bit [31:0] cfeb_ctrl[MAX_CFEBS];
+int write_span = -1;
+
+function automatic void forget_settings();
+  trig_ctrl = TRIG_CTRL_DEFAULT;
+  foreach (cfeb_ctrl[f]) cfeb_ctrl[f] = CFEB_CTRL_DEFAULT;
+endfunction
+
+function automatic int drift_delay();
+  return int'(trig_ctrl[19:16]);
+endfunction
+
+// helpers
+task automatic wait_bx(int count);
+  repeat (8 * count) @(posedge clk);
+endtask
+
+function automatic longint current_bx();
+  return (cycle < 0) ? 0 : cycle / 8;
+endfunction
+
+task automatic wait_until_bx(longint bx);
+  while (current_bx() < bx) @(posedge clk);
+endtask
+
+function automatic void check(bit condition, string message);
+  if (!condition) begin
+    test_errors++;
+    $display("ERROR [cycle %0d] %s", cycle, message);
+  end
+endfunction
+
+function automatic int bxn_of(longint bx);
+  return int'(bx % ORBIT_DEFAULT);
+endfunction
+
+// aligned BX of hits that the chamber places in BX bx on CFEB cfeb
+function automatic longint aligned_bx(longint bx, int cfeb);
+  int phase = int'(cfeb_ctrl[cfeb][2:0]);
+  int delay = int'(cfeb_ctrl[cfeb][6:4]);
+  return bx + front.cable_delay[cfeb] + (phase < front.edge_phase[cfeb]) + delay;
+endfunction
+
+function automatic void note_write(int addr, bit [31:0] data);
+  if (addr == ADDR_TRIG_CTRL) trig_ctrl = data;
+  if (addr >= ADDR_CFEB_CTRL && addr < ADDR_CFEB_CTRL + NUM_CFEBS)
+    cfeb_ctrl[addr-ADDR_CFEB_CTRL] = data;
+endfunction
+
+task automatic read_reg(int addr, output bit [31:0] data);
+  u_jtag.reg_read(addr, data);
+endtask
+
+// register against the model once the read has completed; counters must be still
+task automatic expect_reg(int addr);
+  bit [31:0] data;
+  read_reg(addr, data);
+  check(data === sb.read(addr), $sformatf(
+        "%s read %08x, model %08x", reg_name(addr), data, sb.read(addr)));
+endtask
+
+task automatic write_reg(int addr, bit [31:0] data);
+  u_jtag.reg_write(addr, data);
+  note_write(addr, data);
+  wait_bx(2);
+endtask
+
+task automatic write_and_check(int addr, bit [31:0] data);
+  write_reg(addr, data);
+  expect_reg(addr);
+endtask
+
+// address and instruction, then the data scan parked in Pause-DR
+task automatic park_write(int addr, bit [31:0] data);
+  bit [3:0] captured;
+  bit [31:0] unused;
+  bit tdo_bit;
+  u_jtag.scan_ir(TAP_IR_ADDRESS, captured);
+  u_jtag.scan_dr(16, addr, unused);
+  u_jtag.scan_ir(TAP_IR_WRITE, captured);
+  u_jtag.tms_sequence('{1, 0, 0});
+  for (int i = 0; i < 32; i++) u_jtag.clock_bit(i == 31, data[i], tdo_bit);
+  u_jtag.tms_sequence('{0});
+endtask
+
+// Exit2-DR, Update-DR and back to Run-Test/Idle; returns the cycle at which it started
+task automatic release_write(output int started);
+  @(posedge clk);
+  started = cycle;
+  u_jtag.tms_sequence('{1, 1, 0});
+endtask
+
+// the span from the release of a parked write to TCK low in Update-DR, measured once
+task automatic calibrate_writes();
+  int started;
+  int committed = sb.writes;
+  park_write(ADDR_SCRATCH, 32'h5CA7_C4ED);
+  release_write(started);
+  wait_bx(1);
+  check(sb.writes == committed + 1, "calibration write not committed");
+  write_span = int'(sb.last_write_t) - started;
+endtask
+
+// a write whose effect BX is chosen; parking takes about 160 BX
+task automatic write_at(int addr, bit [31:0] data, longint bx);
+  int started;
+  longint release_cycle;
+  if (write_span < 0) calibrate_writes();
+  park_write(addr, data);
+  release_cycle = 8 * bx - 5 - write_span - 4;
+  check(release_cycle > cycle, $sformatf(
+        "write of %s for BX %0d parked too late", reg_name(addr), bx));
+  while (cycle < release_cycle - 1) @(posedge clk);
+  release_write(started);
+  wait_bx(1);
+  check(sb.last_write_bx == bx, $sformatf(
+        "write of %s took effect in BX %0d, wanted %0d", reg_name(addr), sb.last_write_bx, bx));
+  note_write(addr, data);
+endtask
+
+function automatic void track_at(longint bx, int key, int bend = -1);
+  void'(chamber.add_track(bx, key, bend));
+endfunction
+
+// random tracks at the given chance per BX
+task automatic traffic(int count, int track_percent);
+  for (int i = 0; i < count; i++) begin
+    if ($urandom_range(99, 0) < track_percent)
+      track_at(current_bx() + 5, $urandom_range(NUM_HALF_STRIPS - 1, 0));
+    wait_bx(1);
+  end
+endtask
+
+task automatic drain(int count = 60);
+  chamber.noise_on = 0;
+  chamber.hot_percent.delete();
+  while (!chamber.idle_after(current_bx())) wait_bx(1);
+  wait_bx(count);
+endtask
+
+task automatic start_reset(int cycles = 12);
+  @(negedge clk);
+  reset_left = cycles;
+  wait (rst_n == 1'b0);
+  wait (rst_n == 1'b1);
+  @(posedge clk);
+  forget_settings();
+endtask
+
+task automatic finish_test(bit need_clcts = 0);
+  string reason = "";
+  int total = test_errors + sb.errors + u_jtag.errors;
+  $display(
+      "summary %s: BX compared %0d (with CLCT %0d, CLCTs %0d), masked-line shadow BX %0d, reset checks %0d, writes %0d, triads sent %0d, dropped %0d, noise triads %0d, tdo_en checks %0d, cycles %0d",
+      test_name, sb.compared_bx, sb.nonzero_bx, sb.clcts_seen, sb.shadow_compared, sb.reset_checks,
+      sb.writes, front.triads_sent, front.triads_dropped, chamber.noise_hits, u_jtag.tdo_en_checks,
+      cycles_run);
+  if (total > 0) reason = $sformatf("%0d errors", total);
+  else if (sb.compared_bx == 0) reason = "no BX compared";
+  else if (need_clcts && sb.clcts_seen == 0) reason = "no CLCT compared";
+  if (reason != "") begin
+    $display("TEST %s FAILED: %s", test_name, reason);
+    $fatal(1, "test failed");
+  end
+  $display("TEST %s PASSED", test_name);
+  $finish;
+endtask
+
+// default settings, tracks of every bend and noise
+task automatic test_clct_smoke();
+  chamber.noise_per_million = 1000;
+  chamber.noise_on = 1;
+  traffic(400, 20);
+  drain();
+  finish_test(1);
+endtask
+
+// a straight six-layer track alone gives one CLCT on its key, pattern 4, six layers, at d + 6
+function automatic void expect_single(longint bx, int key, string what);
+  longint out = bx + drift_delay() + CLCT_OUTPUT_DELAY;
+  clct_word_t word = sb.seen.exists(out) ? clct_word_t'(sb.seen[out]) : '0;
+  check(
+      word.clct0.valid && word.clct0.key == key && word.clct0.pattern == 4 &&
+            word.clct0.layers == 6 && word.clct0.bxn == 5'(bxn_of(
+      bx)) && !word.clct1.valid, $sformatf(
+      "%s: straight track on key %0d in BX %0d gave %s | %s in BX %0d",
+      what,
+      key,
+      bx,
+      lia_clct_tb_scoreboard::show(
+          word.clct0
+      ),
+      lia_clct_tb_scoreboard::show(
+          word.clct1
+      ),
+      out
+      ));
+endfunction
+
+// chamber ends and every CFEB seam, straight tracks checked directly, then every bend
+task automatic test_clct_seams();
+  int keys[$];
+  longint at[$];
+  keys.push_back(0);
+  keys.push_back(NUM_HALF_STRIPS - 1);
+  for (int f = 1; f < NUM_CFEBS; f++) begin
+    keys.push_back(CFEB_HALF_STRIPS * f - 1);
+    keys.push_back(CFEB_HALF_STRIPS * f);
+  end
+  foreach (keys[i]) begin
+    longint bx = current_bx() + 5;
+    track_at(bx, keys[i], 4);
+    at.push_back(bx);
+    wait_bx(10);
+  end
+  foreach (keys[i])
+    for (int bend = 0; bend < NUM_PATTERNS; bend++) begin
+      track_at(current_bx() + 5, keys[i], bend);
+      wait_bx(10);
+    end
+  drain();
+  foreach (keys[i]) expect_single(at[i], keys[i], "seam");
+  finish_test(1);
+endtask
+
+// pairs of tracks within and beyond the ghost distance, in one BX and in successive BX
+task automatic test_clct_ghosts();
+  int ghost = int'(trig_ctrl[22:20]);
+  for (int round = 0; round < 2; round++) begin
+    for (int gap = 0; gap <= ghost + 2; gap++)
+    for (int later = 0; later <= 1; later++)
+    for (int bends = 0; bends < 3; bends++) begin
+      int key = $urandom_range(NUM_HALF_STRIPS - 12, 6);
+      longint bx = current_bx() + 5;
+      track_at(bx, key, bends == 0 ? 4 : -1);
+      track_at(bx + later, key + gap, bends == 1 ? 4 : -1);
+      wait_bx(12);
+    end
+    write_reg(ADDR_TRIG_CTRL, {trig_ctrl[31:23], 3'(ghost + 2), trig_ctrl[19:0]});
+    ghost = ghost + 2;
+  end
+  drain();
+  finish_test(1);
+endtask
+
+// back-to-back triads on lines of a track, lines that are busy when a hit comes, a stuck-high line
+task automatic test_clct_triads();
+  int key = $urandom_range(NUM_HALF_STRIPS - 8, 8);
+  int stuck_line;
+  longint bx = current_bx() + 5;
+  // back to back on the key's lines, as three tracks three BX apart
+  for (int i = 0; i < 4; i++) track_at(bx + 3 * i, key, 4);
+  wait_bx(40);
+  // a second hit while the line is still busy is dropped by the front end
+  bx = current_bx() + 5;
+  track_at(bx, key, 4);
+  track_at(bx + 1, key + 1, 4);
+  track_at(bx + 2, key - 1, 4);
+  wait_bx(40);
+  // every line of a CFEB busy for a while
+  for (int c = 0; c < CFEB_LINES; c++) chamber.hot_percent[CFEB_LINES*(NUM_CFEBS-1)+c] = 100;
+  wait_bx(30);
+  chamber.hot_percent.delete();
+  wait_bx(20);
+  // a stuck-high line next to tracks, first unmasked, then caught by the automatic mask
+  write_reg(ADDR_AUTOMASK_CTRL, 32'h0114_0040);
+  stuck_line = lia_clct_tb_frontend::line_of(3, key);
+  front.stuck_high[stuck_line] = 1'b1;
+  for (int i = 0; i < 30; i++) begin
+    track_at(current_bx() + 5, key + $urandom_range(2, 0) - 1, -1);
+    wait_bx(7);
+  end
+  front.stuck_high[stuck_line] = 1'b0;
+  drain();
+  expect_reg(ADDR_AUTOMASK + stuck_line / 32);
+  expect_reg(ADDR_CNT_AUTOMASKED);
+  for (int f = 0; f < NUM_CFEBS; f++) expect_reg(ADDR_CNT_TRIADS + f);
+  finish_test(1);
+endtask
+
+// board timing per CFEB against sample phase and BX delay, sample phases next to the transition
+task automatic test_clct_phase();
+  int longest = 0;
+  for (int f = 0; f < NUM_CFEBS; f++) begin
+    front.cable_delay[f] = $urandom_range(4, 0);
+    front.edge_phase[f]  = $urandom_range(7, 0);
+    if (front.cable_delay[f] > longest) longest = front.cable_delay[f];
+  end
+  for (int round = 0; round < 3; round++) begin
+    // round 0 samples on the transition, round 1 one sample before it, round 2 anywhere
+    for (int f = 0; f < NUM_CFEBS; f++) begin
+      int phase = (round == 0) ? front.edge_phase[f] :
+          (round == 1) ? (front.edge_phase[f] + 7) % 8 : $urandom_range(
+          7, 0
+      );
+      int late = (phase < front.edge_phase[f]);
+      int delay = longest + 1 - front.cable_delay[f] - late;
+      write_reg(ADDR_CFEB_CTRL + f, {23'h0, 1'b1, 1'b0, 3'(delay), 1'b0, 3'(phase)});
+    end
+    drain(10);
+    for (int i = 0; i < 40; i++) begin
+      int key = $urandom_range(NUM_HALF_STRIPS - 1, 0);
+      longint bx = current_bx() + 5;
+      track_at(bx, key, 4);
+      wait_bx(3);
+    end
+    drain(30);
+  end
+  for (int f = 0; f < NUM_CFEBS; f++)
+    for (int q = 0; q < 8; q++) expect_reg(ADDR_CNT_TRANSITIONS + 8 * f + q);
+  finish_test(1);
+endtask
+
+// CR-1: BX delay and sample phase changed while every line of the CFEB carries back-to-back triads
+task automatic test_clct_cr1_delay();
+  int cfeb = $urandom_range(NUM_CFEBS - 1, 0);
+  calibrate_writes();
+  for (int step = 0; step < 6; step++) begin
+    longint at = current_bx() + 220;
+    bit [31:0] value = {
+      23'h0, 1'b1, 1'b0, 3'($urandom_range(7, 0)), 1'b0, 3'($urandom_range(7, 0))
+    };
+    for (int c = 0; c < CFEB_LINES; c++) chamber.hot_percent[CFEB_LINES*cfeb+c] = 100;
+    fork
+      write_at(ADDR_CFEB_CTRL + cfeb, value, at);
+      for (int i = 0; i < 230; i++) begin
+        track_at(current_bx() + 5, CFEB_HALF_STRIPS * cfeb + $urandom_range(31, 0), -1);
+        wait_bx(1);
+      end
+    join
+    chamber.hot_percent.delete();
+    wait_bx(10);
+  end
+  drain();
+  expect_reg(ADDR_CNT_TRIADS + cfeb);
+  finish_test(1);
+endtask
+
+// CR-1: reset released while triads are in flight; the decoders hold until two zeros
+task automatic test_clct_cr1_reset();
+  for (int round = 0; round < 4; round++) begin
+    traffic(60, 30);
+    @(negedge clk);
+    reset_left = $urandom_range(20, 3);
+    wait (rst_n == 1'b0);
+    @(posedge clk);
+    // triads that began before cycle 0, so that only their strip and half-strip bits are seen
+    for (int c = 0; c < NUM_LINES; c++) begin
+      longint start = -longint'($urandom_range(2, 1));
+      void'(front.triad_on_line(c, start, 1'b1, 1'b1));
+      if ($urandom_range(3, 0) == 0) void'(front.triad_on_line(c, start + 3, 1'b1, 1'b0));
+    end
+    wait (rst_n == 1'b1);
+    @(posedge clk);
+    forget_settings();
+    traffic(40, 30);
+  end
+  drain();
+  finish_test(1);
+endtask
+
+// CR-2: triads whose start bit was masked never count, with the mask cleared or the CFEB enabled
+// in mid-triad next to a three-layer track
+task automatic test_clct_cr2_enable();
+  int cfeb = $urandom_range(NUM_CFEBS - 1, 0);
+  calibrate_writes();
+  for (int round = 0; round < 4; round++) begin
+    int key = CFEB_HALF_STRIPS * cfeb + $urandom_range(CFEB_HALF_STRIPS - 1, 0);
+    int line = lia_clct_tb_frontend::line_of(4, key);
+    longint at;
+    longint track_bx;
+    bit use_enable = round[0];
+    if (use_enable) write_reg(ADDR_CFEB_CTRL + cfeb, 32'h0);
+    else write_reg(ADDR_HOT_MASK + line / 32, 32'(1) << (line % 32));
+    at = current_bx() + 220;
+    // layer 4 of the key starts a triad while masked; it ends after the mask is gone
+    if (use_enable) begin
+      void'(front.hit(4, key & ~3, at - 2));
+      track_bx = at + 1;
+    end else begin
+      void'(front.hit(4, key, at - 1));
+      track_bx = at;
+    end
+    fork
+      if (use_enable) write_at(ADDR_CFEB_CTRL + cfeb, CFEB_CTRL_DEFAULT, at);
+      else write_at(ADDR_HOT_MASK + line / 32, 32'h0, at);
+      begin
+        wait_until_bx(track_bx - 5);
+        for (int layer = 0; layer < NUM_LAYERS; layer++)
+        if (layer == 0 || layer == 2 || layer == 3) chamber.add_hit(track_bx, layer, key);
+      end
+    join
+    wait_bx(30);
+    check(sb.count(track_bx + 1, track_bx + drift_delay() + CLCT_OUTPUT_DELAY + 3) == 0, $sformatf(
+          "a CLCT from a triad whose start bit was masked (%s, key %0d, BX %0d)",
+          use_enable ? "enable" : "hot mask",
+          key,
+          track_bx
+          ));
+    // the same line unmasked counts again
+    track_at(current_bx() + 5, key, 4);
+    wait_bx(20);
+  end
+  drain();
+  finish_test(1);
+endtask
+
+// CR-3: drift delay raised and lowered with a pre-trigger in every BX
+task automatic test_clct_cr3_drift();
+  int changes[2][2] = '{'{2, 7}, '{7, 1}};
+  longint first_bx[$];
+  int keys[$];
+  longint start;
+  longint at;
+  bit [31:0] skipped;
+  // every key comes back each 16 BX, which hot detection would mask
+  write_reg(ADDR_AUTOMASK_CTRL, 32'h0100_0400);
+  write_reg(ADDR_INPUT_CTRL, 32'd15);
+  write_reg(ADDR_TRIG_CTRL, {trig_ctrl[31:20], 4'd2, trig_ctrl[15:0]});
+  write_reg(ADDR_CNT_SKIPPED, 32'h0);
+  calibrate_writes();
+  foreach (changes[i]) begin
+    int d1 = changes[i][0];
+    int d2 = changes[i][1];
+    longint v0;
+    longint tracks_from;
+    at = current_bx() + 220;
+    v0 = at - 4;
+    tracks_from = current_bx() + 6;
+    fork
+      write_at(ADDR_TRIG_CTRL, {trig_ctrl[31:20], 4'(d2), trig_ctrl[15:0]}, at);
+      for (longint bx = tracks_from; bx < at + 20; bx++) begin
+        // keys far apart in successive BX, each key reused only after the persistence
+        int spacing = NUM_HALF_STRIPS / 16;
+        int key = int'((bx * 5) % 16) * spacing + spacing / 2;
+        wait_until_bx(bx - 5);
+        track_at(bx, key, 4);
+        first_bx.push_back(bx);
+        keys.push_back(key);
+      end
+    join
+    wait_bx(40);
+    // directly from the rule: lowered loses the BX v0 - d1 .. v0 - d2 - 1, raised loses none
+    foreach (first_bx[k]) begin
+      longint n = first_bx[k];
+      int found = 0;
+      bit lost = (d2 < d1) && n >= v0 - d1 && n <= v0 - d2 - 1;
+      for (longint out = n + CLCT_OUTPUT_DELAY; out <= n + 15 + CLCT_OUTPUT_DELAY; out++)
+      if (sb.seen.exists(out)) begin
+        clct_word_t word = sb.seen[out];
+        found += (word.clct0.valid && word.clct0.key == keys[k] && word.clct0.bxn == 5'(bxn_of(n)));
+        found += (word.clct1.valid && word.clct1.key == keys[k] && word.clct1.bxn == 5'(bxn_of(n)));
+      end
+      check(found == (lost ? 0 : 1), $sformatf(
+            "drift %0d to %0d at validation BX %0d: pre-trigger of BX %0d key %0d gave %0d CLCTs",
+            d1,
+            d2,
+            v0,
+            n,
+            keys[k],
+            found
+            ));
+    end
+    first_bx.delete();
+    keys.delete();
+  end
+  drain();
+  read_reg(ADDR_CNT_SKIPPED, skipped);
+  check(skipped == 32'(changes[1][0] - changes[1][1]), $sformatf(
+        "CNT_SKIPPED %0d after one lowering by %0d", skipped, changes[1][0] - changes[1][1]));
+  expect_reg(ADDR_CNT_SKIPPED);
+  finish_test(1);
+endtask
+
+// i_rst_n alone in mid-traffic, then a TAP access from the first cycle after it
+task automatic test_clct_reset_mid();
+  bit [31:0] idcode;
+  bit tdo_bit;
+  chamber.noise_per_million = 1000;
+  chamber.noise_on = 1;
+  write_reg(ADDR_SCRATCH, 32'h0000_BEEF);
+  write_reg(ADDR_TRIG_CTRL, 32'h0013_0303);
+  traffic(150, 25);
+  u_jtag.set_pins(1'b0, 1'b0);
+  @(negedge clk);
+  reset_left = $urandom_range(30, 5);
+  repeat (reset_left) @(posedge clk);
+  u_jtag.release_edge = 1;
+  strobes.pulse(STROBE_BX0, 0, 4);
+  u_jtag.clock_bit(1'b0, 1'b0, tdo_bit, 0);
+  u_jtag.release_edge = 0;
+  forget_settings();
+  u_jtag.scan_dr(32, '0, idcode);
+  check(idcode === IDCODE, $sformatf("IDCODE from the first cycle after reset %08x", idcode));
+  expect_reg(ADDR_SCRATCH);
+  expect_reg(ADDR_TRIG_CTRL);
+  check(sb.read(ADDR_SCRATCH) == 0, "model keeps SCRATCH through reset");
+  traffic(200, 25);
+  drain();
+  finish_test(1);
+endtask
+
+// TAP reset by i_trst_n and by five TMS high in mid-traffic, each followed by an access at once
+task automatic test_clct_trst_mid();
+  bit [ 3:0] captured;
+  bit [31:0] out;
+  chamber.noise_per_million = 1000;
+  chamber.noise_on = 1;
+  write_reg(ADDR_SCRATCH, 32'h1234_5678);
+  fork
+    traffic(700, 20);
+    for (int i = 0; i < 4; i++) begin
+      u_jtag.scan_ir(TAP_IR_ADDRESS, captured);
+      u_jtag.scan_dr(16, ADDR_SCRATCH, out);
+      u_jtag.scan_ir(TAP_IR_WRITE, captured);
+      u_jtag.tms_sequence('{1, 0, 0});
+      for (int b = 0; b < 20; b++) begin
+        bit tdo_bit;
+        u_jtag.clock_bit(1'b0, 1'($urandom()), tdo_bit);
+      end
+      if (i % 2 == 0) begin
+        u_jtag.trst_then_edge($urandom_range(40, 3));
+      end else begin
+        u_jtag.tms_sequence('{1, 1, 1, 1, 1, 0});
+      end
+      u_jtag.scan_dr(32, '0, out);
+      check(out === IDCODE, $sformatf("IDCODE after the TAP reset %08x", out));
+      expect_reg(ADDR_SCRATCH);
+      write_and_check(ADDR_SCRATCH, 32'(i + 1) * 32'h0101_0101);
+    end
+  join
+  drain();
+  finish_test(1);
+endtask
+
+// consecutive addresses in runs, each read or written through one instruction scan
+function automatic void address_runs(int addrs[$], output int first[$], output int length[$]);
+  first.delete();
+  length.delete();
+  foreach (addrs[i]) begin
+    if (i > 0 && addrs[i] == addrs[i-1] + 1) length[length.size()-1]++;
+    else begin
+      first.push_back(addrs[i]);
+      length.push_back(1);
+    end
+  end
+endfunction
+
+task automatic read_runs(int first[$], int length[$], output bit [31:0] values[int]);
+  bit [31:0] data[$];
+  values.delete();
+  foreach (first[r]) begin
+    u_jtag.reg_read_block(first[r], length[r], data);
+    foreach (data[i]) values[first[r]+i] = data[i];
+  end
+endtask
+
+// every register: reset value, writes of every bit, read-only, write-1-to-clear and write-to-clear
+task automatic test_clct_registers();
+  int addrs[$];
+  int first[$];
+  int length[$];
+  bit [31:0] values[int];
+  bit [31:0] written[int];
+  bit [31:0] data[$];
+  bit [31:0] value;
+  // defined registers and the addresses next to them
+  for (int addr = 0; addr < 'h0400; addr++) begin
+    if (spec_reg(
+            addr
+        ).access != ACCESS_NONE || spec_reg(
+            addr - 1
+        ).access != ACCESS_NONE || spec_reg(
+            addr + 1
+        ).access != ACCESS_NONE)
+      addrs.push_back(addr);
+  end
+  addrs.push_back(16'hFFFF);
+  address_runs(addrs, first, length);
+  read_runs(first, length, values);
+  foreach (values[addr]) begin
+    reg_spec_t r = spec_reg(addr);
+    check(values[addr] === r.reset, $sformatf(
+          "%s reset value %08x, specified %08x", reg_name(addr), values[addr], r.reset));
+    check(values[addr] === sb.read(addr), $sformatf(
+          "%s reset value %08x, model %08x", reg_name(addr), values[addr], sb.read(addr)));
+  end
+  // ones, then random values through every address; only RW bits stick
+  for (int pass = 0; pass < 2; pass++) begin
+    foreach (first[r]) begin
+      data.delete();
+      for (int i = 0; i < length[r]; i++) begin
+        written[first[r]+i] = (pass == 0) ? '1 : $urandom();
+        data.push_back(written[first[r]+i]);
+        note_write(first[r] + i, written[first[r]+i]);
+      end
+      u_jtag.reg_write_block(first[r], data);
+    end
+    wait_bx(2);
+    read_runs(first, length, values);
+    foreach (values[addr]) begin
+      reg_spec_t r = spec_reg(addr);
+      bit [31:0] expected = (r.access == ACCESS_RW) ? (written[addr] & r.mask) : r.reset;
+      if (addr != ADDR_STATUS)
+        check(values[addr] === expected, $sformatf(
+              "%s read %08x after writing %08x, expected %08x",
+              reg_name(
+                  addr
+              ),
+              values[addr],
+              written[addr],
+              expected
+              ));
+      check(values[addr] === sb.read(addr), $sformatf(
+            "%s read %08x, model %08x", reg_name(addr), values[addr], sb.read(addr)));
+    end
+  end
+  // back to the defaults, then counters and automatic masks with something in them
+  start_reset();
+  write_reg(ADDR_AUTOMASK_CTRL, 32'h0102_0020);
+  for (int c = 0; c < NUM_LINES; c += 29) front.stuck_high[c] = 1'b1;
+  chamber.noise_per_million = 3000;
+  chamber.noise_on = 1;
+  traffic(200, 30);
+  front.stuck_high = '0;
+  drain();
+  for (int w = 0; w < MASK_WORDS; w++) begin
+    expect_reg(ADDR_AUTOMASK + w);
+    read_reg(ADDR_AUTOMASK + w, value);
+    u_jtag.reg_write(ADDR_AUTOMASK + w, value & 32'h5555_5555);
+    wait_bx(2);
+    expect_reg(ADDR_AUTOMASK + w);
+  end
+  foreach (addrs[i]) begin
+    reg_spec_t r = spec_reg(addrs[i]);
+    if (r.access != ACCESS_WC || !(addrs[i] inside {[ADDR_CNT_PRETRIG:ADDR_CNT_TRIADS]}) &&
+        addrs[i] != ADDR_CNT_TRANSITIONS + 8 * NUM_CFEBS - 1)
+      continue;
+    expect_reg(addrs[i]);
+    u_jtag.reg_write(addrs[i], $urandom());
+    wait_bx(2);
+    read_reg(addrs[i], value);
+    check(value === 32'h0, $sformatf("%s read %08x after its clear", reg_name(addrs[i]), value));
+    check(value === sb.read(addrs[i]), $sformatf(
+          "%s read %08x, model %08x", reg_name(addrs[i]), value, sb.read(addrs[i])));
+  end
+  finish_test();
+endtask
+
+`define LIA_CLCT_TB_FIELD(reg_name, field, shift, width) \
+    fields.push_back('{`"reg_name`", `"field`", shift, width})
+
+// the software header against the register map typed from the specification
+task automatic test_clct_header();
+  typedef struct {
+    string register;
+    string field;
+    int shift;
+    int width;
+  } field_t;
+  field_t fields[$];
+  longint header_value[string];
+  string path = "sw/lia_clct_regs.h";
+  string line;
+  int file;
+  int named = 0;
+  int registers[string];
+
+  registers["ID"] = ADDR_ID;
+  registers["SCRATCH"] = ADDR_SCRATCH;
+  registers["STATUS"] = ADDR_STATUS;
+  registers["COMMAND"] = ADDR_COMMAND;
+  registers["INPUT_CTRL"] = ADDR_INPUT_CTRL;
+  registers["AUTOMASK_CTRL"] = ADDR_AUTOMASK_CTRL;
+  registers["TRIG_CTRL"] = ADDR_TRIG_CTRL;
+  registers["FAST_CTRL"] = ADDR_FAST_CTRL;
+  registers["ORBIT"] = ADDR_ORBIT;
+  registers["CFEB_CTRL"] = ADDR_CFEB_CTRL;
+  registers["PATTERN"] = ADDR_PATTERN;
+  registers["HOT_MASK"] = ADDR_HOT_MASK;
+  registers["AUTOMASK"] = ADDR_AUTOMASK;
+  registers["CNT_PRETRIG"] = ADDR_CNT_PRETRIG;
+  registers["CNT_CLCT"] = ADDR_CNT_CLCT;
+  registers["CNT_SKIPPED"] = ADDR_CNT_SKIPPED;
+  registers["CNT_BX0_ERROR"] = ADDR_CNT_BX0_ERROR;
+  registers["CNT_UPSET"] = ADDR_CNT_UPSET;
+  registers["CNT_AUTOMASKED"] = ADDR_CNT_AUTOMASKED;
+  registers["CNT_GLITCH"] = ADDR_CNT_GLITCH;
+  registers["CNT_TOO_WIDE"] = ADDR_CNT_TOO_WIDE;
+  registers["CNT_TRIADS"] = ADDR_CNT_TRIADS;
+  registers["CNT_TRANSITIONS"] = ADDR_CNT_TRANSITIONS;
+
+  `LIA_CLCT_TB_FIELD(STATUS, BX0_ERROR, 0, 1);
+  `LIA_CLCT_TB_FIELD(STATUS, UPSET, 1, 1);
+  `LIA_CLCT_TB_FIELD(COMMAND, CLEAR_UPSET, 0, 1);
+  `LIA_CLCT_TB_FIELD(INPUT_CTRL, PERSISTENCE, 0, 4);
+  `LIA_CLCT_TB_FIELD(AUTOMASK_CTRL, WINDOW, 0, 16);
+  `LIA_CLCT_TB_FIELD(AUTOMASK_CTRL, HOT_THRESHOLD, 16, 6);
+  `LIA_CLCT_TB_FIELD(AUTOMASK_CTRL, ENABLE, 24, 1);
+  `LIA_CLCT_TB_FIELD(TRIG_CTRL, PRETRIG_THRESHOLD, 0, 3);
+  `LIA_CLCT_TB_FIELD(TRIG_CTRL, PRETRIG_MIN_PATTERN, 4, 3);
+  `LIA_CLCT_TB_FIELD(TRIG_CTRL, VALID_THRESHOLD, 8, 3);
+  `LIA_CLCT_TB_FIELD(TRIG_CTRL, VALID_MIN_PATTERN, 12, 3);
+  `LIA_CLCT_TB_FIELD(TRIG_CTRL, DRIFT_DELAY, 16, 4);
+  `LIA_CLCT_TB_FIELD(TRIG_CTRL, GHOST_DISTANCE, 20, 3);
+  `LIA_CLCT_TB_FIELD(FAST_CTRL, STROBE_MIN_WIDTH, 0, 4);
+  `LIA_CLCT_TB_FIELD(FAST_CTRL, STROBE_MAX_WIDTH, 4, 4);
+  `LIA_CLCT_TB_FIELD(FAST_CTRL, AUTO_RESYNC, 8, 1);
+  `LIA_CLCT_TB_FIELD(ORBIT, LENGTH, 0, 12);
+  `LIA_CLCT_TB_FIELD(ORBIT, BXN_OFFSET, 16, 12);
+  `LIA_CLCT_TB_FIELD(CFEB_CTRL, SAMPLE_PHASE, 0, 3);
+  `LIA_CLCT_TB_FIELD(CFEB_CTRL, BX_DELAY, 4, 3);
+  `LIA_CLCT_TB_FIELD(CFEB_CTRL, ENABLE, 8, 1);
+  `LIA_CLCT_TB_FIELD(PATTERN, MASK, 0, 11);
+
+  void'($value$plusargs("REGS_H=%s", path));
+  file = $fopen(path, "r");
+  if (file == 0) begin
+    check(0, $sformatf("cannot open %s", path));
+    finish_test();
+  end
+  while ($fgets(
+      line, file
+  ) > 0) begin
+    string name;
+    string value;
+    if ($sscanf(line, "#define %s %s", name, value) < 2) continue;
+    if (value.len() > 1 && (value[value.len()-1] == "u" || value[value.len()-1] == "U"))
+      value = value.substr(0, value.len() - 2);
+    if (value.len() > 2 && (value.substr(0, 1) == "0x" || value.substr(0, 1) == "0X")) begin
+      bit [31:0] hex = value.substr(2, value.len() - 1).atohex();
+      header_value[name] = {32'h0, hex};
+    end else if (value.len() > 0 && value[0] >= "0" && value[0] <= "9")
+      header_value[name] = longint'(value.atoi());
+  end
+  $fclose(file);
+  check(header_value.size() > 40, $sformatf(
+        "only %0d numeric defines in %s", header_value.size(), path));
+
+  // every register address under a name that ends in REG_<register>
+  foreach (registers[register]) begin
+    bit found = 0;
+    string suffix = {"REG_", register};
+    foreach (header_value[name])
+    if (name.len() >= suffix.len() && name.substr(
+            name.len() - suffix.len(), name.len() - 1
+        ) == suffix) begin
+      found = 1;
+      check(header_value[name] == longint'(registers[register]), $sformatf(
+            "%s is %0h in the header, %0h in the specification",
+            name,
+            header_value[name],
+            registers[register]
+            ));
+    end
+    check(found, $sformatf("no address of %s in the header", register));
+  end
+
+  // every field: its shift and mask, and its width where the header gives one
+  foreach (fields[i]) begin
+    string stem = {fields[i].register, "_", fields[i].field, "_"};
+    bit [31:0] mask = ((33'h1 << fields[i].width) - 1) << fields[i].shift;
+    bit have_shift = 0;
+    bit have_mask = 0;
+    foreach (header_value[name]) begin
+      int at = name.len() - stem.len();
+      bit shift_name = name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_SHIFT";
+      bit mask_name = name.len() > 5 && name.substr(name.len() - 5, name.len() - 1) == "_MASK";
+      bit bits_name = name.len() > 5 && name.substr(name.len() - 5, name.len() - 1) == "_BITS";
+      int tail = shift_name ? 5 : (mask_name || bits_name) ? 4 : 0;
+      if (tail == 0) continue;
+      at = name.len() - tail - stem.len();
+      if (at < 0 || name.substr(at, at + stem.len() - 1) != stem) continue;
+      if (at > 0 && name[at-1] != "_") continue;
+      named++;
+      if (shift_name) begin
+        have_shift = 1;
+        check(header_value[name] == longint'(fields[i].shift), $sformatf(
+              "%s is %0d, the specification has %0d", name, header_value[name], fields[i].shift));
+      end
+      if (mask_name) begin
+        have_mask = 1;
+        check(header_value[name] == longint'(mask), $sformatf(
+              "%s is %0h, the specification has %0h", name, header_value[name], mask));
+      end
+      if (bits_name)
+        check(header_value[name] == longint'(fields[i].width), $sformatf(
+              "%s is %0d, the specification has %0d", name, header_value[name], fields[i].width));
+    end
+    check(have_shift && have_mask, $sformatf(
+          "field %s.%s has no shift or mask in the header", fields[i].register, fields[i].field));
+  end
+  $display("FIGURE clct_header_fields %0d", named);
+  finish_test();
+endtask
+
+// every counter of the register map with its events, against the model and in part directly
+task automatic test_clct_counters();
+  bit [31:0] value;
+  write_reg(ADDR_AUTOMASK_CTRL, 32'h0104_0040);
+  // glitches and too-wide pulses of each strobe
+  for (int i = 0; i < 3; i++) begin
+    int strobe = (i == 0) ? STROBE_BX0 : (i == 1) ? STROBE_BC_RESET : STROBE_RESYNC;
+    strobes.pulse(strobe, 8 * int'(current_bx() + 4) + 2, 1);
+    strobes.pulse(strobe, 8 * int'(current_bx() + 8) + 3, 9);
+    wait_bx(12);
+  end
+  // a BX0 in a BX where the counter does not expect it
+  strobes.nominal(STROBE_BX0, int'(current_bx()) + 5, 0, 2, 4);
+  wait_bx(10);
+  chamber.noise_per_million = 2000;
+  chamber.noise_on = 1;
+  front.stuck_high[5] = 1'b1;
+  chamber.hot_percent[NUM_LINES-3] = 60;
+  traffic(300, 30);
+  front.stuck_high = '0;
+  // a lowered drift delay loses pre-triggers into CNT_SKIPPED
+  write_reg(ADDR_INPUT_CTRL, 32'd15);
+  for (int i = 0; i < 40; i++) begin
+    track_at(current_bx() + 5, (i * 53) % NUM_HALF_STRIPS, 4);
+    wait_bx(1);
+  end
+  fork
+    write_reg(ADDR_TRIG_CTRL, {trig_ctrl[31:20], 4'd0, trig_ctrl[15:0]});
+    for (int i = 0; i < 260; i++) begin
+      track_at(current_bx() + 5, (i * 53) % NUM_HALF_STRIPS, 4);
+      wait_bx(1);
+    end
+  join
+  drain();
+  for (int a = ADDR_CNT_PRETRIG; a <= ADDR_CNT_AUTOMASKED; a++) expect_reg(a);
+  for (int i = 0; i < 8; i++) begin
+    expect_reg(ADDR_CNT_GLITCH + i);
+    expect_reg(ADDR_CNT_TOO_WIDE + i);
+  end
+  for (int f = 0; f < NUM_CFEBS; f++) begin
+    expect_reg(ADDR_CNT_TRIADS + f);
+    for (int q = 0; q < 8; q++) expect_reg(ADDR_CNT_TRANSITIONS + 8 * f + q);
+  end
+  read_reg(ADDR_CNT_CLCT, value);
+  check(value == 32'(sb.clcts_since_reset), $sformatf(
+        "CNT_CLCT %0d, %0d CLCTs seen on o_clct", value, sb.clcts_since_reset));
+  read_reg(ADDR_CNT_SKIPPED, value);
+  check(value > 0, "CNT_SKIPPED still zero after lowering the drift delay under traffic");
+  read_reg(ADDR_CNT_BX0_ERROR, value);
+  check(value > 0, "CNT_BX0_ERROR still zero after a misplaced BX0");
+  read_reg(ADDR_CNT_AUTOMASKED, value);
+  check(value > 0, "CNT_AUTOMASKED still zero after a stuck and a hot line");
+  read_reg(ADDR_CNT_GLITCH + STROBE_BX0, value);
+  check(value > 0, "CNT_GLITCH of BX0 still zero");
+  read_reg(ADDR_CNT_TOO_WIDE + STROBE_RESYNC, value);
+  check(value > 0, "CNT_TOO_WIDE of resync still zero");
+  finish_test(1);
+endtask
+
+// BC reset, a BX0 out of place, resync, a short orbit with an offset; the BXN field follows
+task automatic test_clct_fast();
+  bit [31:0] status;
+  // the new length must lie above the BX counter when it takes effect
+  write_reg(ADDR_ORBIT, {4'h0, 12'd7, 4'h0, 12'd400});
+  fork
+    traffic(1300, 30);
+    begin
+      strobes.nominal(STROBE_BC_RESET, int'(current_bx()) + 20);
+      wait_bx(60);
+      // BX0 where the counter does not expect it, then resync
+      strobes.nominal(STROBE_BX0, int'(current_bx()) + 10);
+      wait_bx(200);
+      // of two BX0 in successive BX at least one is out of place
+      strobes.nominal(STROBE_BX0, int'(current_bx()) + 10);
+      strobes.nominal(STROBE_BX0, int'(current_bx()) + 11);
+      wait_bx(40);
+      read_reg(ADDR_STATUS, status);
+      check(status === sb.read(ADDR_STATUS), $sformatf(
+            "STATUS %08x, model %08x", status, sb.read(ADDR_STATUS)));
+      check(status[0] === 1'b1, $sformatf("STATUS %08x without the BX0 error flag", status));
+      strobes.nominal(STROBE_RESYNC, int'(current_bx()) + 10);
+      wait_bx(40);
+      read_reg(ADDR_STATUS, status);
+      check(status[0] === 1'b0, $sformatf(
+            "STATUS %08x keeps the BX0 error flag after resync", status));
+      // automatic resync after two BX0 one orbit apart
+      write_reg(ADDR_FAST_CTRL, 32'h0000_0162);
+      strobes.nominal(STROBE_BX0, int'(current_bx()) + 13);
+      strobes.nominal(STROBE_BX0, int'(current_bx()) + 13 + 400);
+      wait_bx(450);
+      strobes.nominal(STROBE_BC_RESET, int'(current_bx()) + 10);
+      strobes.nominal(STROBE_BX0, int'(current_bx()) + 10);
+    end
+  join
+  drain();
+  expect_reg(ADDR_STATUS);
+  expect_reg(ADDR_CNT_BX0_ERROR);
+  for (int i = 0; i < NUM_STROBES; i++) expect_reg(ADDR_CNT_GLITCH + i);
+  finish_test(1);
+endtask
+
+// one copy of a voted register flipped between two edges, so that exactly one cycle is corrected;
+// the paths are the one place where the testbench names the design's inside
+`define LIA_CLCT_TB_UPSET(path, width, bit_index) \
+    begin \
+      @(negedge clk); \
+      upset_value = '0; \
+      upset_value[width-1:0] = path; \
+      upset_value[bit_index] = !upset_value[bit_index]; \
+      force path = upset_value[width-1:0]; \
+      #1; \
+      release path; \
+      sb.upsets(1); \
+    end
+
+logic [31:0] upset_value;
+
+task automatic test_clct_tmr_force();
+  bit [31:0] status;
+  chamber.noise_per_million = 1000;
+  chamber.noise_on = 1;
+  write_reg(ADDR_SCRATCH, 32'h5555_AAAA);
+  traffic(100, 25);
+  `LIA_CLCT_TB_UPSET(dut.u_cfg.u_regs.u_trig_ctrl.u_copy_b.copy_r, 19, 14)
+  @(negedge clk);
+  check(
+      dut.u_cfg.u_regs.u_trig_ctrl.u_copy_b.copy_r === dut.u_cfg.u_regs.u_trig_ctrl.u_copy_a.copy_r,
+      "TRIG_CTRL copy not corrected within a cycle");
+  traffic(100, 25);
+  `LIA_CLCT_TB_UPSET(dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r, 32, 31)
+  @(negedge clk);
+  check(dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r === dut.u_cfg.u_regs.u_scratch.u_copy_c.copy_r,
+        "SCRATCH copy not corrected within a cycle");
+  traffic(100, 25);
+  `LIA_CLCT_TB_UPSET(dut.u_cfg.u_regs.u_orbit.u_copy_c.copy_r, 24, 3)
+  @(negedge clk);
+  check(dut.u_cfg.u_regs.u_orbit.u_copy_c.copy_r === dut.u_cfg.u_regs.u_orbit.u_copy_b.copy_r,
+        "ORBIT copy not corrected within a cycle");
+  traffic(100, 25);
+  drain();
+  expect_reg(ADDR_SCRATCH);
+  expect_reg(ADDR_TRIG_CTRL);
+  expect_reg(ADDR_ORBIT);
+  expect_reg(ADDR_CNT_UPSET);
+  read_reg(ADDR_CNT_UPSET, status);
+  check(status === 32'd3, $sformatf("CNT_UPSET %0d after three single-cycle upsets", status));
+  read_reg(ADDR_STATUS, status);
+  check(status[1] === 1'b1, $sformatf("STATUS %08x without the upset flag", status));
+  u_jtag.reg_write(ADDR_COMMAND, 32'h1);
+  wait_bx(3);
+  read_reg(ADDR_STATUS, status);
+  check(status[1] === 1'b0, $sformatf("STATUS %08x keeps the upset flag after its clear", status));
+  expect_reg(ADDR_STATUS);
+  traffic(40, 25);
+  drain();
+  finish_test(1);
+endtask
+
+// fixed seeds: random settings, a disabled CFEB, random masks, noise; the masked lines also held low
+// in a second model, which must give the same CLCTs
+task automatic test_clct_random();
+  int off = $urandom_range(NUM_CFEBS - 1, 0);
+  bit [MAX_LINES-1:0] masked = '0;
+  bit [31:0] words[MASK_WORDS];
+  foreach (words[w]) words[w] = '0;
+  for (int i = 0; i < 12; i++) begin
+    int c = $urandom_range(NUM_LINES - 1, 0);
+    words[c/32][c%32] = 1'b1;
+  end
+  for (int c = 0; c < NUM_LINES; c++)
+    masked[c] = words[c/32][c%32] || (NUM_CFEBS > 1 && c / CFEB_LINES == off);
+  // the shadow model starts from the same state at the next reset
+  start_reset();
+  sb.shadow_on   = 1;
+  sb.shadow_zero = masked;
+  write_reg(ADDR_INPUT_CTRL, 32'($urandom_range(15, 3)));
+  if (NUM_CFEBS > 1) write_reg(ADDR_CFEB_CTRL + off, 32'h0);
+  foreach (words[w]) if (words[w] != 0) write_reg(ADDR_HOT_MASK + w, words[w]);
+  wait_bx(4);
+  chamber.noise_per_million = 5000;
+  chamber.noise_on = 1;
+  for (int i = 0; i < 6; i++) begin
+    traffic(150, 40);
+    write_reg(ADDR_TRIG_CTRL, {
+              9'h0,
+              3'($urandom_range(7, 0)),
+              4'($urandom_range(5, 0)),
+              1'b0,
+              3'($urandom_range(2, 0)),
+              1'b0,
+              3'($urandom_range(6, 3)),
+              1'b0,
+              3'($urandom_range(2, 0)),
+              1'b0,
+              3'($urandom_range(4, 2))
+              });
+  end
+  drain();
+  finish_test(1);
+endtask
+
+`include "tests_clct_targets.svh"
+
+task automatic run_test(string name);
+  forget_settings();
+  start_reset(12);
+  // each test in a process of its own, as in the anode testbench
+  case (name)
+    "clct_smoke":
+    fork
+      test_clct_smoke();
+    join
+    "clct_seams":
+    fork
+      test_clct_seams();
+    join
+    "clct_ghosts":
+    fork
+      test_clct_ghosts();
+    join
+    "clct_triads":
+    fork
+      test_clct_triads();
+    join
+    "clct_phase":
+    fork
+      test_clct_phase();
+    join
+    "clct_cr1_delay":
+    fork
+      test_clct_cr1_delay();
+    join
+    "clct_cr1_reset":
+    fork
+      test_clct_cr1_reset();
+    join
+    "clct_cr2_enable":
+    fork
+      test_clct_cr2_enable();
+    join
+    "clct_cr3_drift":
+    fork
+      test_clct_cr3_drift();
+    join
+    "clct_reset_mid":
+    fork
+      test_clct_reset_mid();
+    join
+    "clct_trst_mid":
+    fork
+      test_clct_trst_mid();
+    join
+    "clct_tmr_force":
+    fork
+      test_clct_tmr_force();
+    join
+    "clct_registers":
+    fork
+      test_clct_registers();
+    join
+    "clct_header":
+    fork
+      test_clct_header();
+    join
+    "clct_counters":
+    fork
+      test_clct_counters();
+    join
+    "clct_fast":
+    fork
+      test_clct_fast();
+    join
+    "clct_random":
+    fork
+      test_clct_random();
+    join
+    "clct_latency":
+    fork
+      test_clct_latency();
+    join
+    "clct_efficiency":
+    fork
+      test_clct_efficiency();
+    join
+    "clct_noise_rate":
+    fork
+      test_clct_noise_rate();
+    join
+    "clct_robustness":
+    fork
+      test_clct_robustness();
+    join
+    default: begin
+      $display("TEST %s FAILED: unknown test", name);
+      $fatal(1, "unknown test");
+    end
+  endcase
+endtask

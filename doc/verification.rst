@@ -43,13 +43,14 @@ exceeds its cycle limit (``+WATCHDOG=n``) and fails it.
      - Ready high in a random half of the cycles. It checks that a stalled word and ``o_daq_last`` are
        held, that ``o_daq_valid`` is low in reset, and collects the events.
 
-The scoreboard (``lia_tb_scoreboard``) steps the reference model with the pin values of every cycle. A
-register write is applied to the model at the first BX boundary at least four cycles after the falling
-TCK edge of its Update-DR. The specification fixes only "the next BX boundary", so the model can be one
-BX off, and the tests that change the configuration do so while the affected function is quiet or a
-strobe realigns it. LCTs in the window that the specification leaves free after a change of the trigger
-configuration (pre-trigger within 20 BX before it) are not compared, and the summary line of every run
-gives their number.
+The scoreboard (``lia_tb_scoreboard``) steps the reference model with the pin values of every cycle. The
+JTAG driver gives each committed write the pin sample ``t`` at which TCK is first low after Update-DR,
+and the scoreboard applies the write in BX ``ceil((t + 5) / 8)``, as the specification does. For a change
+of a trigger setting that the specification does not date to a BX, the LCTs it leaves free (``o_lct`` in
+BX ``v`` with ``v - d - 4`` in the 20 BX before the change, for the old and the new drift delay) are not
+compared and enter the readout model as they were seen. Every other LCT is compared. Each BX's ``o_lct``
+is compared 17 BX after it was sent, once every change that could free it is known, and the summary
+line of every run gives the number left free.
 
 .. list-table:: Checks made in every test
    :header-rows: 1
@@ -64,6 +65,7 @@ gives their number.
        fast-control model alone.
    * - Event comparison
      - Every event equals the model's event word by word, and the number of events equals the model's.
+       The chamber ID of H1 is the one in effect in the cycle in which the link sink first saw H1.
    * - One event per L1A
      - Event ``i`` carries the number and the BXN of the L1A notice that the readout model gave it, the
        notices of the fast-control model come in order, and the notices passed over since the previous
@@ -87,7 +89,8 @@ Running
 
 Tests are tasks selected by ``+TEST=<name>``, and ``+SEED=<n>`` seeds the stimulus. The test list
 ``dv/tests/tests.lst`` holds one run per line (``<top> <test> <seed> [plusargs]``), and ``make test`` runs
-it. The same testbench builds with Verilator (``--binary --timing --assert``), which measures line and
+it. ``trig_efficiency`` prints the efficiency of the tracks with four or more layers, their number and
+the 95% Wilson score interval. The same testbench builds with Verilator (``--binary --timing --assert``), which measures line and
 branch coverage.
 
 Fast-control and configuration tests
@@ -170,6 +173,33 @@ Fast-control and configuration tests
    * - ``cfg_spy``
      - Spy armed with the next-LCT trigger and with a BXN match. A track is sent, and the trigger slot,
        the status bits and the raw edges of the captured slots are compared with the model.
+   * - ``cfg_spy_bxn_match``
+     - BXN-match trigger 300, about 4 and 100 BX after the arm, with post lengths 15, 4 and 0, under
+       tracks and noise. Trigger slot, next write slot, status bits, and the raw edges of every slot
+       stored since the arm against the model.
+   * - ``cfg_spy_never``
+     - Never trigger at an orbit of 100 BX with LCTs in traffic. The spy stays armed and not done over
+       more than four orbits. A BXN match that can only occur after the orbit is restored then ends the
+       capture, and all 16 slots are compared with the model.
+   * - ``cfg_change_trigger``
+     - SCRATCH written with the falling TCK seen at each phase 0 to 7, the copies checked in the cycle
+       before and the cycle of the BX the specification gives. Then hot mask words, mask-all, both
+       envelopes, TRIG_CTRL (thresholds, modes, drift delay, ghost distance), stretch and lockout
+       changed at random TCK phases while tracks, noise and L1As flow. Every LCT outside the free
+       window and every event against the model.
+   * - ``cfg_change_readout``
+     - Latency, window, pre-bins and dump mode changed at random TCK phases while L1As arrive every 4 to
+       24 BX and the link is ready a quarter of the time. At least three changes land while a window is
+       being copied and three while events are queued. Every event against the model, every L1A
+       accepted, and the link drains.
+   * - ``readout_chamber_id_change``
+     - Chamber ID changed every 76 BX at random TCK phases with events queued. In every third change H1
+       is held on the link across it, and in every third the link takes H0 so that H1 is first
+       presented 2 cycles before to 5 cycles after the change. Every header against the model.
+   * - ``fast_auto_resync_clear``
+     - Orbit of 1000 BX, auto resync on. A mismatching BX0, then auto_resync cleared and set again, then
+       a mismatching BX0 one orbit later, which must not realign, then a third, which realigns. Three
+       BX0 errors, one realignment, BXNs of every LCT and event against the model.
    * - ``reset_mid_traffic``
      - ``i_rst_n`` in the middle of traffic and readout, then an L1A and a TAP access in cycle 0.
        Configuration back to its reset values, later traffic against the model.
@@ -309,20 +339,189 @@ Requests that meet
      - ``cfg_counter_clear_increment``
    * - Last word of an event and an L1A in one cycle
      - ``tb_match release_at_notice``
+   * - Configuration change with LCTs in flight
+     - ``cfg_change_trigger``
+   * - Configuration change with events pending
+     - ``cfg_change_readout``, ``readout_mode_change``
 
 The two triplication cases place the upset in the last cycle before the BX boundary at which the write
-takes effect. The tests first shift the TAP so that Update-DR falls in phase 1, seven cycles before
-that boundary, and every TCK period then lasts exactly two BX. The placement is checked against the
-copies of the written register.
+takes effect. The tests first shift the TAP so that TCK is first seen low after Update-DR in phase 1,
+seven cycles before that boundary, and every TCK period then lasts exactly two BX. The placement is
+checked against the copies of the written register.
 
 Known limits
 ------------
 
-The apply time of a register write is known to the model within one BX only, as described above. The
+No test changes the filter width or a phase delay while hits arrive. ``readout_chamber_id_change``
+fails: when H0 was presented before a chamber ID change, H1 carries the old chamber ID although it is
+first presented after the change. The orbit length is changed only where no BXN depends on the BX in
+which the new length first decides the count, because the specification does not date it. The
 random L1A source of the tests keeps L1As two BX apart, so that only ``fast_two_l1a_one_bx`` meets two
 L1As in one BX. ``cfg_counter_clear_increment`` fails: CNT_UPSET reads 1 after a correction in the cycle
 of its clear. The upsets of ``cfg_tmr_control`` and the same-cycle tests force copies by hierarchical
 name, so they follow the instance names of the design. The runs of the reduced build pass
 ``+define+LIA_NUM_SLICES=2`` to the simulator, and a coverage build does not see it, so under
-``make coverage`` they run at full size. The hit ring's contents
+``make coverage`` they run at full size. The 2-slice runs include ``trig_inject``. The hit ring's contents
 for bins before cycle 0 are not specified, and ``fast_reset_strobes`` expects them to read as zero.
+
+Cathode testbench
+-----------------
+
+The cathode pattern finder is verified at its top level by ``tb_clct``, which instantiates ``lia_clct``
+with ``NUM_CFEBS`` taken from ``LIA_NUM_CFEBS`` and checks it against the cathode reference model
+(``lia_clct_ref``). Clock, reset, random pin levels in reset, the random register state set by the
+simulator, the cycle watchdog, ``+TEST`` and ``+SEED`` and the result lines are those of ``tb_alct``. The
+JTAG driver and the fast-control driver of the anode testbench are included unchanged.
+
+.. list-table:: Bus-functional models of the cathode testbench
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Model
+     - Function
+   * - ``lia_clct_tb_chamber``
+     - Tracks of the five bends of the power-up patterns through a chosen key. A dead layer, missing
+       layers, a hit on a neighbouring half-strip and a hit one BX late are each set by a probability.
+       Noise triads arrive at a given rate per line per BX, with geometric gaps over the lines of
+       successive BX. Hot lines start a triad with a given chance whenever they are free.
+   * - ``lia_clct_tb_frontend``
+     - Encodes each layer hit into a triad on its line, every bit held for a whole BX, with a cable
+       delay in BX and a transition sample per CFEB. Triads can follow back to back. A line busy with a
+       triad drops a new hit until it is free, as a front end does. Lines can be stuck high or chatter
+       with a period in samples.
+   * - ``lia_clct_tb_scoreboard``
+     - Steps the model with the pins of every cycle and applies every committed write in BX
+       ``ceil((t + 5) / 8)``, where ``t`` is the pin sample at which TCK is first low after Update-DR.
+       It checks the output of every cycle and keeps every nonzero CLCT word for the tests.
+
+.. list-table:: Checks made in every cathode test
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Check
+     - Rule
+   * - CLCT comparison
+     - ``o_clct`` of every BX equals the model's word, which also fixes the latency of every CLCT.
+   * - Stability
+     - ``o_clct`` changes only at phase 0.
+   * - Word form
+     - An absent CLCT is all zero, ``clct1`` is valid only with ``clct0``, ranks below it by
+       ``{layers, pattern, key}``, and every field is in range.
+   * - Phase and reset
+     - ``o_bx_strobe`` is high exactly in phase 0 and in reset. From the first edge in reset ``o_clct``
+       is zero and ``o_tdo_en`` low.
+   * - TAP
+     - ``o_tdo_en`` is high exactly in Shift-IR and Shift-DR of the driver's reference TAP.
+
+The masked-line invariant is checked by a second model instance that receives the same pins with the
+lines of a disabled CFEB and the hot-masked lines held low. Its CLCTs must equal those of the first
+model in every BX. This runs in ``clct_random``, where those masks hold for the whole run. Masks that
+change in flight are checked directly by ``clct_cr2_enable``.
+
+Writes that must take effect in a chosen BX park the data scan in Pause-DR and release it so that
+TCK falls at a measured span before that BX. The test checks the BX that the scoreboard derives from
+the write.
+
+.. list-table:: Cathode tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Checks
+   * - ``clct_smoke``
+     - Tracks of every bend with noise at the defaults.
+   * - ``clct_seams``
+     - Straight tracks on half-strips 0 and NHS - 1 and on both sides of every CFEB seam, each giving one
+       CLCT on its key with pattern 4, six layers and the BXN of its BX at ``d + 6``, then every bend at
+       the same keys.
+   * - ``clct_ghosts``
+     - Pairs of tracks from 0 to ``G + 2`` half-strips apart, in one BX and in successive BX, at ghost
+       distances 3 and 5.
+   * - ``clct_triads``
+     - Back-to-back triads on the lines of a key, hits dropped by a busy line, every line of a CFEB busy,
+       and a stuck-high line beside tracks until the automatic mask takes it.
+   * - ``clct_phase``
+     - Random cable delay and transition sample per CFEB, taken with the sample phase on the transition,
+       one sample before it and at random, with the BX delay set to align the CFEBs. Transition
+       counters.
+   * - ``clct_cr1_delay``
+     - CR-1: sample phase and BX delay changed in a chosen BX while every line of the CFEB carries
+       back-to-back triads.
+   * - ``clct_cr1_reset``
+     - CR-1: reset released with triads begun before cycle 0 on every line.
+   * - ``clct_cr2_enable``
+     - CR-2: a three-layer track next to a fourth-layer triad whose start bit was masked, with the hot
+       mask cleared or the CFEB enabled in mid-triad. No CLCT may appear, and a later track on the same
+       line must give one.
+   * - ``clct_cr3_drift``
+     - CR-3: drift delay raised from 2 to 7 and lowered from 7 to 1 in chosen BX with a pre-trigger in
+       every BX. Every pre-trigger gives exactly one CLCT with its BXN, except those of BX ``v0 - d1`` to
+       ``v0 - d2 - 1`` after the lowering, and CNT_SKIPPED reads ``d1 - d2``.
+   * - ``clct_reset_mid``
+     - ``i_rst_n`` alone in mid-traffic, with a BX0 and a TCK edge in cycle 0 and the registers back at
+       their reset values.
+   * - ``clct_trst_mid``
+     - ``i_trst_n`` and five TMS high in the middle of a write, each followed by an access at once. The
+       trigger path and the registers keep running.
+   * - ``clct_tmr_force``
+     - One copy of TRIG_CTRL, SCRATCH and ORBIT flipped for one cycle under traffic: corrected in the
+       next cycle, CNT_UPSET reads 3, the upset flag is set and clears by COMMAND.
+   * - ``clct_registers``
+     - Reset value of every register and of the addresses next to them against the register map typed
+       into the test, ones and random values through every address with only RW bits kept,
+       write-1-to-clear on AUTOMASK, write-to-clear on the counters, block access.
+   * - ``clct_header``
+     - Every address and field of ``sw/lia_clct_regs.h`` against the register map typed into the test.
+   * - ``clct_counters``
+     - Every counter against the model after glitches, too-wide pulses, a misplaced BX0, noise, a stuck
+       and a hot line and a lowered drift delay, and CNT_CLCT against the CLCTs seen on ``o_clct``.
+   * - ``clct_fast``
+     - BC reset with an offset, a short orbit, misplaced BX0, resync clearing the flag, automatic resync.
+   * - ``clct_random``
+     - Random settings changed under traffic, a disabled CFEB, random hot masks and noise, with the
+       masked-line invariant.
+   * - ``clct_latency``
+     - Every CLCT carries the BXN of its output BX less ``d + 6``, with occupancy rising from 10% to two
+       tracks per BX and hot detection off.
+   * - ``clct_efficiency``
+     - Efficiency of the law in ``doc/clct_efficiency.rst``, with its 95% interval and track count.
+   * - ``clct_noise_rate``
+     - CLCT rate from noise alone at validation threshold 4, with its 95% upper limit.
+   * - ``clct_robustness``
+     - Stuck and chattering lines masked within the automask window of their onset, the mask word read
+       at the end of the window, and no CLCT near them afterwards.
+
+The short forms of the last four run in ``make test``. ``make targets`` runs the long forms (30,000
+occupancy steps, 20,000 tracks, 300,000 BX of noise, 30 faulty lines) against the targets: every CLCT at
+exactly ``d + 6`` after its aligned pre-trigger BX, at least 99% of tracks with four or more layers
+found at the right BX with the key within one half-strip, at most one CLCT per 10,000 BX from noise, and
+every faulty line masked within the window. The reduced build of two CFEBs runs a subset with
+``+define+LIA_NUM_CFEBS=2``.
+
+Cathode cover points
+~~~~~~~~~~~~~~~~~~~~
+
+Coverage of the cathode testbench should reach the points below. They are not yet written as cover
+properties.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Aimed at by
+   * - Every pattern as best pattern of a CLCT, and every bend of the chamber model
+     - ``clct_smoke``, ``clct_seams``
+   * - Every sample phase and every BX delay in use
+     - ``clct_phase``, ``clct_cr1_delay``
+   * - Keys on both sides of every CFEB seam and at both chamber ends
+     - ``clct_seams``
+   * - A mask latched with a start bit while it changes
+     - ``clct_cr2_enable``
+   * - Decoders held after reset, after a sample phase change, after a BX delay change and after an
+       enable change
+     - ``clct_cr1_reset``, ``clct_cr1_delay``, ``clct_cr2_enable``
+   * - Drift delay raised and lowered with pre-triggers in flight
+     - ``clct_cr3_drift``
+   * - Ghost cancellation in the same BX and against the previous BX
+     - ``clct_ghosts``

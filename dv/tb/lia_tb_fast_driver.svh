@@ -1,6 +1,6 @@
 class lia_tb_fast_driver;
 
-  localparam int NUM_STROBES = lia_pkg::NUM_STROBES;
+  localparam int NUM_STROBES = lia_common_pkg::NUM_STROBES;
 
   protected bit [NUM_STROBES-1:0] schedule[int];
 

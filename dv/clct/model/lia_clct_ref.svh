@@ -265,7 +265,7 @@ class lia_clct_ref;
         bit [31:0] value = '0;
         for (int i = 0; i < 32; i++)
         if (32 * (a - regs.ADDR_AUTOMASK) + i < num_lines())
-          value[i] = automask[32*(a-regs.ADDR_AUTOMASK)+i];
+          value[i] = automask_bits()[32*(a-regs.ADDR_AUTOMASK)+i];
         return value;
       end
       regs.KIND_COUNTER: return saturated(counter_value(a));

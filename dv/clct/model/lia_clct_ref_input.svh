@@ -14,15 +14,22 @@
     // bit taken D BX earlier, with the delay of BX j + 1
     for (int f = 0; f < cfeb_count; f++) begin
       longint source = j - longint'(next.cfeb[f].bx_delay);
+      longint source_before = j - 1 - longint'(current.cfeb[f].bx_delay);
       if (source < 0) reset_bits[CFEB_LINES*f+:CFEB_LINES] = '1;
       else bits[CFEB_LINES*f+:CFEB_LINES] = taken_of[source][CFEB_LINES*f+:CFEB_LINES];
-      hold[f] = (j == 0) || (next.cfeb[f] != current.cfeb[f]);
       if (!current.cfeb[f].enable) disabled[CFEB_LINES*f+:CFEB_LINES] = '1;
+
+      // hold from every bit that does not continue the stream of bit j - 1
+      hold[f] = (j == 0) || next.cfeb[f].bx_delay != current.cfeb[f].bx_delay ||
+          next.cfeb[f].enable != current.cfeb[f].enable;
+      if (source >= 0 && source_before >= 0 && settings_at(source).cfeb[f].sample_phase !=
+          settings_at(source_before).cfeb[f].sample_phase)
+        hold[f] = 1'b1;
     end
 
     // automatic mask as it stands for j, then the mask
     if (automask_clear_of.exists(j + 1)) clear = automask_clear_of[j+1];
-    automask = (automask & ~clear) | automask_next;
+    automask = (automask | automask_next) & ~clear;
     automask_next = '0;
     mask = (current.hot_mask | disabled | automask) & line_bits();
     mask_of[j] = mask;
@@ -67,10 +74,11 @@
     // automatic detection on the bits of j, with the settings of BX j + 1
     seen_zero |= ~bits;
     for (int c = 0; c < num_lines(); c++) begin
-      if (starts[c] && start_count[c] < 63) start_count[c]++;
-      if (next.cfg.automask_enable && next.cfg.hot_threshold != 0 &&
-          start_count[c] >= int'(next.cfg.hot_threshold))
-        automask_next[c] = 1'b1;
+      if (starts[c] && start_count[c] < 63) begin
+        start_count[c]++;
+        if (next.cfg.automask_enable && start_count[c] == int'(next.cfg.hot_threshold))
+          automask_next[c] = 1'b1;
+      end
     end
     if (j == half_window_end - 1) begin
       if (next.cfg.automask_enable) automask_next |= ~seen_zero & line_bits();
@@ -122,7 +130,7 @@
     return persisted_of[aligned_bx][layer][half_strip];
   endfunction
 
-  // automatic mask bits as they stand
+  // automatic mask bits as they stand, with the bits set by detection on the last aligned BX
   function bit [MAX_LINES-1:0] automask_bits();
-    return automask;
+    return automask | automask_next;
   endfunction

@@ -47,13 +47,19 @@ module tb_clct_ref_selftest;
     return {5'(bxn), 8'(key), 3'(pattern), 3'(layers), 1'b1};
   endfunction
 
-  // every BX but one carries no CLCT
-  function automatic void expect_only(int bx, bit [39:0] word, string name);
+  // the given words in their BX and no CLCT in any other
+  function automatic void expect_words(bit [39:0] words[int], string name);
     for (int m = 0; m <= LAST_BX - 2; m++) begin
       bit [39:0] seen = model.expected_clct(m);
-      bit [39:0] wanted = (m == bx) ? word : '0;
+      bit [39:0] wanted = words.exists(m) ? words[m] : '0;
       check(seen == wanted, $sformatf("%s: BX %0d CLCT %h, expected %h", name, m, seen, wanted));
     end
+  endfunction
+
+  function automatic void expect_only(int bx, bit [39:0] word, string name);
+    bit [39:0] words[int];
+    if (bx >= 0) words[bx] = word;
+    expect_words(words, name);
   endfunction
 
   function automatic void start(string name);
@@ -197,6 +203,37 @@ module tb_clct_ref_selftest;
     check(model.read('h0321) == 6, $sformatf("CNT_TRIADS[1] %0d", model.read('h0321)));
   endfunction
 
+  // With a BX delay of 2, a sample phase change in BX 14 holds the decoders from aligned bit 16, so the
+  // triads of aligned BX 12 are kept, those of 16 are dropped and those of 22 are decoded again.
+  function automatic void phase_hold_delayed();
+    bit [39:0] words[int];
+    start("phase_hold_delayed");
+    model.write('h0041, 32'h120, 1);
+    model.write('h0041, 32'h124, 14);
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 50, 10);
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 50, 14);
+    for (int layer = 0; layer < 6; layer++) put_triad(layer, 50, 20);
+    run_to(LAST_BX);
+    words[20] = {20'b0, clct_field(12, 50, 4, 6)};
+    words[30] = {20'b0, clct_field(22, 50, 4, 6)};
+    expect_words(words, "phase_hold_delayed");
+    check(model.read('h0321) == 12, $sformatf("CNT_TRIADS[1] %0d", model.read('h0321)));
+  endfunction
+
+  // a hot threshold lowered below a count already made sets nothing
+  function automatic void hot_threshold_lowered();
+    int c = line_of(0, 50);
+    start("hot_threshold_lowered");
+    put_triad(0, 50, 2);
+    put_triad(0, 50, 5);
+    put_triad(0, 50, 8);
+    model.write('h0012, 32'h0101_0400, 12);
+    run_to(LAST_BX);
+    check(model.read('h0280 + c / 32) == 0, $sformatf("AUTOMASK[%0d] %h", c / 32,
+                                                     model.read('h0280 + c / 32)));
+    check(model.read('h0305) == 0, $sformatf("CNT_AUTOMASKED %0d", model.read('h0305)));
+  endfunction
+
   // register reset values
   function automatic void register_defaults();
     start("register_defaults");
@@ -230,6 +267,8 @@ module tb_clct_ref_selftest;
     bc_reset();
     hot_line();
     phase_change();
+    phase_hold_delayed();
+    hot_threshold_lowered();
     if (errors == 0 && checks > 0) $display("TEST clct_ref_selftest PASSED (%0d checks)", checks);
     else $display("TEST clct_ref_selftest FAILED: %0d errors in %0d checks", errors, checks);
     $finish;

@@ -30,7 +30,8 @@ module lia_clct_input
   localparam logic [14:0] HALF_WINDOW_DEFAULT = CLCT_CFG_DEFAULT.automask_window[15:1];
 
   // settings of the previous bx
-  cfeb_cfg_t [NUM_CFEBS-1:0] cfeb_previous_r;
+  logic [NUM_CFEBS-1:0][2:0] delay_previous_r;
+  logic [NUM_CFEBS-1:0] enable_previous_r;
   logic [NUM_CFEBS-1:0] hold_r;
   logic [NUM_LINES-1:0] setting_mask_r;
   logic [NUM_LINES-1:0] setting_mask;
@@ -45,16 +46,21 @@ module lia_clct_input
   // bit k - 1 is read in phase 3 of bx k, while hold_r compares bx k with bx k - 1
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cfeb_previous_r <= {NUM_CFEBS{CFEB_CFG_DEFAULT}};
+      delay_previous_r <= {NUM_CFEBS{CFEB_CFG_DEFAULT.bx_delay}};
+      enable_previous_r <= {NUM_CFEBS{CFEB_CFG_DEFAULT.enable}};
       hold_r <= '0;
       setting_mask_r <= '0;
     end else begin
       for (int f = 0; f < NUM_CFEBS; f++) begin
-        hold_r[f] <= (i_cfeb_cfg[f] != cfeb_previous_r[f]);
+        hold_r[f] <= (i_cfeb_cfg[f].bx_delay != delay_previous_r[f])
+            || (i_cfeb_cfg[f].enable != enable_previous_r[f]);
       end
       if (i_phase == LAST_PHASE) begin
-        cfeb_previous_r <= i_cfeb_cfg;
-        setting_mask_r  <= setting_mask;
+        for (int f = 0; f < NUM_CFEBS; f++) begin
+          delay_previous_r[f]  <= i_cfeb_cfg[f].bx_delay;
+          enable_previous_r[f] <= i_cfeb_cfg[f].enable;
+        end
+        setting_mask_r <= setting_mask;
       end
     end
   end
@@ -62,6 +68,7 @@ module lia_clct_input
   // sampling, delay and decoders per cfeb
   logic [NUM_LINES-1:0] bits;
   logic [NUM_CFEBS-1:0] bits_real;
+  logic [NUM_CFEBS-1:0] phase_changed;
   logic [NUM_LINES-1:0] start;
   logic [NUM_LINES-1:0] done;
   logic [NUM_LINES-1:0] strip;
@@ -79,6 +86,7 @@ module lia_clct_input
         .i_bx_delay(i_cfeb_cfg[f].bx_delay),
         .o_bits(bits[f*CFEB_LINES+:CFEB_LINES]),
         .o_real(bits_real[f]),
+        .o_phase_changed(phase_changed[f]),
         .o_transitions(o_transitions[f])
     );
 
@@ -90,7 +98,7 @@ module lia_clct_input
         .i_phase(i_phase),
         .i_bits(bits[f*CFEB_LINES+:CFEB_LINES]),
         .i_real(bits_real[f]),
-        .i_hold(hold_r[f]),
+        .i_hold(hold_r[f] || phase_changed[f]),
         .o_start(start[f*CFEB_LINES+:CFEB_LINES]),
         .o_done(done[f*CFEB_LINES+:CFEB_LINES]),
         .o_strip(strip[f*CFEB_LINES+:CFEB_LINES]),

@@ -13,6 +13,7 @@ module lia_clct_input_sample
     input  logic [        2:0] i_bx_delay,
     output logic [  WIDTH-1:0] o_bits,
     output logic               o_real,
+    output logic               o_phase_changed,
     output logic [ PHASES-1:0] o_transitions
 );
 
@@ -23,9 +24,13 @@ module lia_clct_input_sample
   logic [WIDTH-1:0] sample;
   logic [WIDTH-1:0] previous_r;
   logic [PHASE_W-1:0] sample_phase_r;
+  logic phase_changed_r;
+  logic phase_known_r;
   logic [WIDTH-1:0] capture_r;
+  logic capture_changed_r;
   logic [STAGES-1:0][WIDTH-1:0] delay_r;
   logic [STAGES-1:0] real_r;
+  logic [STAGES-1:0] changed_r;
   logic armed_r;
   logic [PHASES-1:0] transitions_r;
   logic capture;
@@ -47,12 +52,16 @@ module lia_clct_input_sample
   assign capture = (sample_of_cycle == sample_phase_r);
   assign shift = (i_phase == SHIFT_PHASE);
 
-  // sample phase of the bx whose bit is taken
+  // sample phase of the bx whose bit is taken, and whether it differs from that of the bx before
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sample_phase_r <= '0;
+      sample_phase_r  <= '0;
+      phase_changed_r <= 1'b0;
+      phase_known_r   <= 1'b0;
     end else if (i_phase == LATCH_PHASE) begin
-      sample_phase_r <= i_sample_phase;
+      sample_phase_r  <= i_sample_phase;
+      phase_changed_r <= phase_known_r && (i_sample_phase != sample_phase_r);
+      phase_known_r   <= 1'b1;
     end
   end
 
@@ -60,23 +69,28 @@ module lia_clct_input_sample
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       capture_r <= '0;
+      capture_changed_r <= 1'b0;
       delay_r <= '0;
       real_r <= '0;
+      changed_r <= '0;
       armed_r <= 1'b0;
     end else begin
       if (capture) begin
         capture_r <= sample;
+        capture_changed_r <= phase_changed_r;
       end
       if (shift) begin
         delay_r <= {delay_r[STAGES-2:0], capture_r};
-        real_r  <= {real_r[STAGES-2:0], armed_r};
+        changed_r <= {changed_r[STAGES-2:0], capture_changed_r};
+        real_r <= {real_r[STAGES-2:0], armed_r};
         armed_r <= 1'b1;
       end
     end
   end
 
-  assign o_bits  = delay_r[i_bx_delay];
-  assign o_real  = real_r[i_bx_delay];
+  assign o_bits = delay_r[i_bx_delay];
+  assign o_real = real_r[i_bx_delay];
+  assign o_phase_changed = changed_r[i_bx_delay];
 
   // transitions by sample phase
   assign changed = |(sample ^ previous_r);
@@ -96,6 +110,9 @@ module lia_clct_input_sample
 `ifndef SYNTHESIS
   a_transitions_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(transitions_r));
+
+  a_changed_is_real :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (changed_r & ~real_r) == '0);
 
   a_real_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (real_r & (real_r + STAGES'(1))) == '0);

@@ -311,7 +311,14 @@ module tb_clct_input;
     int length;
 
     for (int f = 0; f < NUM_CFEBS; f++) begin
-      hold[f] = (j == 0) || (next.cfeb[f] != now.cfeb[f]);
+      int source = j - int'(next.cfeb[f].bx_delay);
+      int source_before = j - 1 - int'(now.cfeb[f].bx_delay);
+      hold[f] = (j == 0) || (next.cfeb[f].bx_delay != now.cfeb[f].bx_delay)
+          || (next.cfeb[f].enable != now.cfeb[f].enable);
+      // a bit taken before reset has no sample phase
+      if (source >= 0 && source_before >= 0 &&
+          settings[source].cfeb[f].sample_phase != settings[source_before].cfeb[f].sample_phase)
+        hold[f] = 1'b1;
       if (hold[f] && j > 0) holds++;
     end
 

@@ -1,0 +1,2 @@
++define+LIA_NUM_CFEBS=2
+-F lia_clct.f

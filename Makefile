@@ -5,52 +5,104 @@ include tools/flow.mk
 BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS := rtl/lia_alct.f rtl/lia_alct_s2.f
+CLCT_BUILDS := rtl/lia_clct.f rtl/lia_clct_c2.f
 TB_FILELISTS := --filelist tb_alct=dv/tb_alct.f --filelist tb_pattern=dv/tb_pattern.f \
-	--filelist tb_match=dv/tb_match.f --filelist tb_crc=dv/tb_match.f
-TB_DUTS := --dut tb_alct=lia_alct --dut tb_pattern=lia_pattern --dut tb_match=lia_match --dut tb_crc=tb_crc
+	--filelist tb_match=dv/tb_match.f --filelist tb_crc=dv/tb_match.f \
+	--filelist tb_clct=dv/tb_clct.f --filelist tb_clct_input=dv/clct/tb_clct_input.f \
+	--filelist tb_clct_pattern=dv/clct/tb_clct_pattern.f \
+	--filelist tb_clct_ghost_sort=dv/clct/tb_clct_ghost_sort.f
+TB_DUTS := --dut tb_alct=lia_alct --dut tb_pattern=lia_pattern --dut tb_match=lia_match --dut tb_crc=tb_crc \
+	--dut tb_clct=lia_clct --dut tb_clct_input=lia_clct_input --dut tb_clct_pattern=lia_clct_pattern \
+	--dut tb_clct_ghost_sort=lia_clct_ghost_sort
+CLCT_UNIT_LISTS := $(sort $(wildcard dv/clct/*.lst))
 ONLY ?=
 
 .PHONY: all lint lint-verilator lint-slang test elab targets clean
+.PHONY: lint-alct lint-clct lint-verilator-alct lint-verilator-clct lint-slang-alct lint-slang-clct
+.PHONY: elab-alct elab-clct test-clct
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+lint: lint-alct lint-clct
 
-lint-verilator:
+lint-verilator: lint-verilator-alct lint-verilator-clct
+
+lint-slang: lint-slang-alct lint-slang-clct
+
+lint-alct: lint-verilator-alct lint-slang-alct
+
+lint-clct: lint-verilator-clct lint-slang-clct
+
+lint-verilator-alct:
 	@for f in $(BUILDS); do \
 	  echo "verilator -Wall $$f"; \
 	  verilator --lint-only -Wall rtl/lia_lint.vlt -F $$f --top-module lia_alct || exit 1; \
 	done
 
-lint-slang:
+lint-verilator-clct:
+	@for f in $(CLCT_BUILDS); do \
+	  echo "verilator -Wall $$f"; \
+	  verilator --lint-only -Wall rtl/lia_clct_lint.vlt -F $$f --top-module lia_clct || exit 1; \
+	done
+
+lint-slang-alct:
 	@for f in $(BUILDS); do \
 	  echo "slang $$f"; \
 	  slang --top lia_alct -Wextra -Werror -F $$f || exit 1; \
+	done
+
+lint-slang-clct:
+	@for f in $(CLCT_BUILDS); do \
+	  echo "slang $$f"; \
+	  slang --top lia_clct -Wextra -Werror -F $$f || exit 1; \
 	done
 
 test:
 	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/run_tests.py --build $(BUILD)/test \
 	  --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) --only '$(ONLY)'
 
+# the cathode block alone: its top-level tests from the common list and its unit test lists
+test-clct:
+	mkdir -p $(BUILD)/test-clct
+	{ grep -E '^tb_clct' dv/tests/tests.lst; cat $(CLCT_UNIT_LISTS); } > $(BUILD)/test-clct/tests.lst
+	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/run_tests.py --build $(BUILD)/test-clct \
+	  --list $(BUILD)/test-clct/tests.lst --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) --only '$(ONLY)'
+
 targets:
 	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/run_tests.py --build $(BUILD)/targets \
 	  --list dv/tests/targets.lst --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) --timeout 3600
 
-elab:
+elab: elab-alct elab-clct
+
+elab-alct:
 	@for f in $(BUILDS); do \
 	  echo "elaboration check $$f"; \
 	  $(ELAB) --top lia_alct -F $$f || exit 1; \
 	done
 
+elab-clct:
+	@for f in $(CLCT_BUILDS); do \
+	  echo "elaboration check $$f"; \
+	  $(ELAB) --top lia_clct -F $$f || exit 1; \
+	done
+
 clean:
 	rm -rf $(BUILD)
 
-# full-size synthesis and timing at the slow corner
-.PHONY: synth
-synth:
+# full-size synthesis and timing at the slow corner, both blocks
+.PHONY: synth synth-alct synth-clct
+synth: synth-alct synth-clct
+
+synth-alct:
 	mkdir -p $(BUILD)/synth
 	$(call synth_run,$(abspath $(BUILD))/synth,7) > $(BUILD)/synth.log 2>&1 || { tail -40 $(BUILD)/synth.log; exit 1; }
 	@cat $(BUILD)/synth/results.txt
+
+synth-clct:
+	mkdir -p $(BUILD)/synth-clct
+	$(call synth_run,$(abspath $(BUILD))/synth-clct,7,lia_clct,rtl/lia_clct.f,LIA_NUM_CFEBS) \
+	  > $(BUILD)/synth-clct.log 2>&1 || { tail -40 $(BUILD)/synth-clct.log; exit 1; }
+	@cat $(BUILD)/synth-clct/results.txt
 
 include formal/formal.mk
 include dv/coverage/coverage.mk

@@ -37,7 +37,10 @@
     // decoders; a triad completes two bits after its start
     for (int c = 0; c < num_lines(); c++) begin
       int cfeb = c / CFEB_LINES;
-      if (hold[cfeb]) begin
+
+      // A decoder that is already held keeps its run of zeros, because a held decoder only counts
+      // zeros in a row and another hold does not change its state.
+      if (hold[cfeb] && decoder_state[c] != DECODER_HELD) begin
         decoder_state[c] = DECODER_HELD;
         held_zeros[c] = 0;
       end

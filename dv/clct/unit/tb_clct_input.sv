@@ -52,6 +52,7 @@ module tb_clct_input;
     int noise_percent;
     int glitch_permille;
     int mode_change_permille;
+    bit stuck_first_cfeb;
   } knobs_t;
 
   logic clk;
@@ -148,6 +149,9 @@ module tb_clct_input;
   longint automask_sets;
   longint hot_sets;
   longint stuck_sets;
+  longint first_cfeb_triads;
+  longint first_cfeb_front_bx;
+  longint wrong_half_strips;
   longint holds;
   longint masked_triads;
 
@@ -205,7 +209,7 @@ module tb_clct_input;
     if (!quiet && chance(knobs.mode_change_permille)) line_mode[c] = pick_mode();
     if (quiet) return 1'b0;
     case (line_mode[c])
-      LINE_STUCK: return 1'b1;
+      LINE_STUCK: return !knobs.stuck_first_cfeb || first_cfeb_front_bx >= 4;
       LINE_NOISE: return 1'($urandom_range(1));
       LINE_HOT: start_percent = 60;
       LINE_TRIADS: start_percent = 8;
@@ -260,7 +264,7 @@ module tb_clct_input;
         default: current.automask_enable = ~current.automask_enable;
       endcase
     end
-    if (bx == 0 || (bx % 500) == 0) current.automask_enable = 1'b1;
+    if (bx == 0 || (bx % 500) == 0) current.automask_enable = !knobs.stuck_first_cfeb;
   endfunction
 
   // model from the specification
@@ -433,6 +437,12 @@ module tb_clct_input;
            )
            ));
     persisted_bits += $countones(expected);
+    // the last triads of a stuck line end on the low bits of the quiet tail
+    if (knobs.stuck_first_cfeb && j < knobs.num_bx - 6) begin
+      for (int l = 0; l < NUM_LAYERS; l++)
+      for (int h = 0; h < CFEB_HALF_STRIPS; h++)
+      if (persist[l][h] && h % 4 != 3) wrong_half_strips++;
+    end
     checked_bx++;
   endfunction
 
@@ -466,6 +476,7 @@ module tb_clct_input;
       for (int q = 0; q < PHASES; q++) if (transitions[f][q]) seen_transitions[f][q]++;
       if (p == 0) seen_triads[n][f] = 0;
       seen_triads[n][f] += int'(triads[f]);
+      if (f == 0 && n < knobs.num_bx) first_cfeb_triads += longint'(triads[f]);
     end
     seen_newly_masked += longint'(newly_masked);
 
@@ -488,6 +499,7 @@ module tb_clct_input;
       if ((t - skew[f]) % 8 == 0) begin
         for (int c = f * CFEB_LINES; c < (f + 1) * CFEB_LINES; c++)
         front_bits[c] = next_front_bit(c, quiet);
+        if (f == 0) first_cfeb_front_bx++;
       end
     end
     level = front_bits;
@@ -557,8 +569,10 @@ module tb_clct_input;
     end
     for (int f = 0; f < NUM_CFEBS; f++) skew[f] = $urandom_range(7);
     front_bits = '0;
+    first_cfeb_front_bx = 0;
     for (int c = 0; c < NUM_LINES; c++) begin
       line_mode[c] = pick_mode();
+      if (knobs.stuck_first_cfeb) line_mode[c] = (c < CFEB_LINES) ? LINE_STUCK : LINE_QUIET;
       line_left[c] = 0;
     end
     for (int t = 0; t < 8 * (knobs.num_bx + TAIL_BX); t++) run_cycle(t, t >= 8 * knobs.num_bx);
@@ -594,7 +608,8 @@ module tb_clct_input;
         stuck_percent: 2,
         noise_percent: 3,
         glitch_permille: 100,
-        mode_change_permille: 2
+        mode_change_permille: 2,
+        stuck_first_cfeb: 1'b0
     };
   endfunction
 
@@ -648,6 +663,27 @@ module tb_clct_input;
         knobs.automask_change_permille = 60;
         knobs.clear_permille = 150;
         run_segment(2);
+      end
+      "stuck": begin
+        // first cfeb high from its fifth bx on, nothing else changes
+        knobs.num_bx = 600;
+        knobs.stuck_first_cfeb = 1'b1;
+        knobs.cfeb_change_permille = 0;
+        knobs.hot_change_permille = 0;
+        knobs.clear_permille = 0;
+        knobs.persistence_change_permille = 0;
+        knobs.automask_change_permille = 0;
+        knobs.glitch_permille = 0;
+        knobs.mode_change_permille = 0;
+        run_segment(2);
+        // a line stuck high decodes one triad on its last half-strip every three bx
+        if (first_cfeb_triads < CFEB_LINES * ((knobs.num_bx - 8) / 3 - 1)
+            || first_cfeb_triads > CFEB_LINES * (knobs.num_bx / 3 + 1))
+          fail($sformatf("stuck CFEB decoded %0d triads in %0d BX", first_cfeb_triads, knobs.num_bx
+               ));
+        if (wrong_half_strips != 0)
+          fail($sformatf(
+               "%0d persisted hits of the stuck CFEB off the last half-strip", wrong_half_strips));
       end
       "resets": begin
         knobs.num_bx = 300;

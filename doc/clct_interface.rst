@@ -129,7 +129,8 @@ not continue the stream of bit ``j - 1``:
 
 A change of BX delay or enable that takes effect in BX ``k`` therefore holds the decoders from aligned bit
 ``k - 1``, and a change of sample phase that takes effect in BX ``k`` holds them from aligned bit
-``k + D``, the first bit taken with the new phase.
+``k + D``, the first bit taken with the new phase. Each of these events restarts the count of zeros, also for a decoder
+that is already held, because only two zeros of one stream guarantee the framing.
 
 Two 0 bits in a row are always followed by a start bit or an idle bit in a well-formed triad stream, so a
 decoder that has lost the framing finds it again. A line stuck high decodes one triad on its last

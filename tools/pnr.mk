@@ -18,7 +18,7 @@ PNR_LIBS = $(addprefix $(PNR_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz 
 PNR_SOURCES = $(addprefix rtl/,$(filter-out +%,$(shell cat rtl/lia_alct.f)) lia_ram_macro.sv)
 PNR_CELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
-.PHONY: pnr pnr-synth pnr-layout pnr-summary pnr-equiv pnr-equiv-synth pnr-equiv-routed netlist
+.PHONY: pnr pnr-synth pnr-layout pnr-summary pnr-hold pnr-equiv pnr-equiv-synth pnr-equiv-routed netlist
 
 define pnr_synth_steps
 	mkdir -p $(PNR_DIR)/synth
@@ -56,6 +56,13 @@ pnr-layout:
 
 pnr-summary:
 	$(pnr_summary_steps)
+
+# hold buffers of the routed netlist by the registers and ports they serve
+PNR_LEFS = $(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+	$(addprefix $(FLOW_HOME)/platforms/asap7/lef/,fakeram7_2048x39.lef fakeram7_256x34.lef fakeram7_256x32.lef)
+
+pnr-hold:
+	python3 tools/hold_buffers.py $(PNR_RESULTS)/6_final.v $(PNR_LEFS)
 
 # the checker refuses inputs in its working folder and paths through links, so
 # it runs in a real folder with its inputs one folder below.

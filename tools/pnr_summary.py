@@ -54,8 +54,11 @@ for kind in ("max", "min"):
 if re.search(r"^Warning", corners, re.M):
     failures.append("ports without delays or untimed endpoints")
 
-# the three copies of every triplicated register must survive as flops
 netlist = (results / "6_final.v").read_text()
+hold_buffers = len(re.findall(r"^\s*\w+\s+\\?\S*hold\d+\s*\(", netlist, re.M))
+print(f"hold buffers: {hold_buffers}")
+
+# the three copies of every triplicated register must survive as flops
 copies = collections.defaultdict(lambda: collections.defaultdict(set))
 for name in re.findall(r"^\s+DFF\S+\s+\\?(\S+)\s*\(", netlist, re.M):
     match = re.match(r"(.*)\.u_copy_([abc])/(.*)$", name)

@@ -38,9 +38,8 @@
     for (int c = 0; c < num_lines(); c++) begin
       int cfeb = c / CFEB_LINES;
 
-      // A decoder that is already held keeps its run of zeros, because a held decoder only counts
-      // zeros in a row and another hold does not change its state.
-      if (hold[cfeb] && decoder_state[c] != DECODER_HELD) begin
+      // every hold restarts the run of zeros, also on a decoder that is already held
+      if (hold[cfeb]) begin
         decoder_state[c] = DECODER_HELD;
         held_zeros[c] = 0;
       end

@@ -234,6 +234,17 @@ module tb_clct_ref_selftest;
     check(model.read('h0305) == 0, $sformatf("CNT_AUTOMASKED %0d", model.read('h0305)));
   endfunction
 
+  // Enable cleared in BX 12 and set again in BX 13 holds from aligned bits 11 and 12. The second hold
+  // restarts the run of zeros, so the triad starting at 13 is not framed.
+  function automatic void hold_restart();
+    start("hold_restart");
+    model.write('h0041, 32'h000, 12);
+    model.write('h0041, 32'h100, 13);
+    put_triad(0, 50, 13);
+    run_to(LAST_BX);
+    check(model.read('h0321) == 0, $sformatf("CNT_TRIADS[1] %0d", model.read('h0321)));
+  endfunction
+
   // register reset values
   function automatic void register_defaults();
     start("register_defaults");
@@ -269,6 +280,7 @@ module tb_clct_ref_selftest;
     phase_change();
     phase_hold_delayed();
     hot_threshold_lowered();
+    hold_restart();
     if (errors == 0 && checks > 0) $display("TEST clct_ref_selftest PASSED (%0d checks)", checks);
     else $display("TEST clct_ref_selftest FAILED: %0d errors in %0d checks", errors, checks);
     $finish;

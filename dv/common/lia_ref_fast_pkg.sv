@@ -29,6 +29,7 @@ package lia_ref_fast_pkg;
     protected int accepted_in_bx[NUM_STROBES];
 
     // timing state
+    protected fast_cfg_t settings_of_bx;
     protected int last_cycle;
     protected int bxn_previous;
     protected int l1a_counter;
@@ -72,6 +73,7 @@ package lia_ref_fast_pkg;
         glitch[i] = 0;
         too_wide[i] = 0;
       end
+      settings_of_bx = c;
       last_cycle = -1;
       bxn_previous = 0;
       l1a_counter = int'(c.l1a_offset);
@@ -114,13 +116,14 @@ package lia_ref_fast_pkg;
       bit pins[NUM_STROBES];
       if (t != last_cycle + 1) $fatal(1, "fast model stepped out of order at cycle %0d", t);
       last_cycle = t;
+      if (t % 8 == 0 && t > 0) finish_bx(t / 8 - 1);
       pins[STROBE_BX0] = bx0;
       pins[STROBE_BC_RESET] = bc_reset;
       pins[STROBE_L1A] = l1a;
       pins[STROBE_RESYNC] = resync;
       pins[STROBE_TEST_PULSE] = test_pulse;
       for (int i = 0; i < NUM_STROBES; i++) filter(i, pins[i]);
-      if (t % 8 == 7) finish_bx(t / 8);
+      if (t % 8 == 7) settings_of_bx = current();
     endfunction
 
     protected function void filter(int i, bit sample);
@@ -167,7 +170,9 @@ package lia_ref_fast_pkg;
       l1a_phases[m] = phases;
     endfunction
 
-    // resync first, then BC reset, then the BX0 check, then the L1A number
+    // Resync first, then BC reset, then the BX0 check, then the L1A number. The record of BX m is
+    // formed at the first sample of BX m + 1 with the orbit length, BX counter offset and auto_resync
+    // in effect during BX m + 1; the L1A offset is the one in effect during BX m.
     protected function void finish_bx(int m);
       fast_cfg_t c = current();
       lia_ref_bx_t rec;
@@ -186,7 +191,7 @@ package lia_ref_fast_pkg;
       rec.test_pulse = accepted_in_bx[STROBE_TEST_PULSE] > 0;
 
       if (rec.resync) begin
-        l1a_counter = int'(c.l1a_offset);
+        l1a_counter = int'(settings_of_bx.l1a_offset);
         error_flag = 0;
         candidate_valid = 0;
       end
@@ -226,7 +231,7 @@ package lia_ref_fast_pkg;
       for (int i = 0; i < NUM_STROBES; i++) accepted_in_bx[i] = 0;
     endfunction
 
-    // finished record of BX m, known once cycle 8m+7 has been stepped
+    // finished record of BX m, known once cycle 8m+8 has been stepped
     function bit get_bx(int m, output lia_ref_bx_t rec);
       rec = '{default: 0};
       if (!records.exists(m)) return 0;

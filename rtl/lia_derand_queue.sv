@@ -1,6 +1,11 @@
 module lia_derand_queue
   import lia_pkg::*;
-(
+#(
+    parameter int QUEUE_DEPTH = DESC_DEPTH,
+    parameter int DATA_DEPTH = MAX_DATA_EVENTS,
+    parameter int BUSY_THRESHOLD = BUSY_LEVEL,
+    parameter int BIN_W = BIN_ADDR_W
+) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  logic          [   PHASE_W-1:0] i_phase,
@@ -12,8 +17,8 @@ module lia_derand_queue
     input  logic          [  WINDOW_W-1:0] i_window,
     input  logic          [PRE_BINS_W-1:0] i_pre_bins,
     input  dump_mode_e                     i_dump_mode,
-    input  logic          [  BIN_ADDR_W:0] i_write_ptr,
-    input  logic          [  BIN_ADDR_W:0] i_fill_ptr,
+    input  logic          [       BIN_W:0] i_write_ptr,
+    input  logic          [       BIN_W:0] i_fill_ptr,
     output logic                           o_notice_data,
     output logic                           o_desc_valid,
     output desc_t                          o_desc,
@@ -24,18 +29,19 @@ module lia_derand_queue
 );
 
   localparam logic [PHASE_W-1:0] NOTICE_PHASE = 3'd4;
-  localparam int DATA_ADDR_W = $clog2(MAX_DATA_EVENTS);
+  localparam int QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
+  localparam int DATA_ADDR_W = $clog2(DATA_DEPTH);
   localparam int DATA_COUNT_W = DATA_ADDR_W + 1;
-  localparam int PTR_W = BIN_ADDR_W + 1;
-  localparam logic [PENDING_W-1:0] QUEUE_SIZE = PENDING_W'(DESC_DEPTH);
-  localparam logic [PENDING_W-1:0] BUSY_PENDING = PENDING_W'(BUSY_LEVEL);
-  localparam logic [DATA_COUNT_W-1:0] DATA_SIZE = DATA_COUNT_W'(MAX_DATA_EVENTS);
-  localparam logic [PTR_W-1:0] BIN_SIZE = PTR_W'(BIN_DEPTH);
+  localparam int PTR_W = BIN_W + 1;
+  localparam logic [PENDING_W-1:0] QUEUE_SIZE = PENDING_W'(QUEUE_DEPTH);
+  localparam logic [PENDING_W-1:0] BUSY_PENDING = PENDING_W'(BUSY_THRESHOLD);
+  localparam logic [DATA_COUNT_W-1:0] DATA_SIZE = DATA_COUNT_W'(DATA_DEPTH);
+  localparam logic [PTR_W-1:0] BIN_SIZE = PTR_W'(2 ** BIN_W);
   localparam logic [PTR_W-1:0] PTR_ONE = PTR_W'(1'b1);
 
   typedef struct packed {
-    logic [DESC_ADDR_W-1:0]  desc_head;
-    logic [DESC_ADDR_W-1:0]  desc_tail;
+    logic [QUEUE_ADDR_W-1:0] desc_head;
+    logic [QUEUE_ADDR_W-1:0] desc_tail;
     logic [PENDING_W-1:0]    pending;
     logic [DATA_ADDR_W-1:0]  data_head;
     logic [DATA_ADDR_W-1:0]  data_tail;
@@ -55,9 +61,9 @@ module lia_derand_queue
   logic lost_r;
 
   desc_t desc_new;
-  desc_t desc_mem[DESC_DEPTH];
+  desc_t desc_mem[QUEUE_DEPTH];
   desc_t desc_head;
-  logic [PTR_W-1:0] data_end_mem[MAX_DATA_EVENTS];
+  logic [PTR_W-1:0] data_end_mem[DATA_DEPTH];
   logic [PTR_W-1:0] fill_behind;
   logic head_ready;
   logic desc_valid_nxt;
@@ -83,7 +89,8 @@ module lia_derand_queue
     desc_new.window = i_window;
     desc_new.pre_bins = i_pre_bins;
     desc_new.dump_mode = i_dump_mode;
-    desc_new.first_bin = i_write_ptr[BIN_ADDR_W-1:0];
+    desc_new.first_bin = '0;
+    desc_new.first_bin[BIN_W-1:0] = i_write_ptr[BIN_W-1:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -101,10 +108,10 @@ module lia_derand_queue
   always_comb begin
     state_nxt = state_q;
     if (create) begin
-      state_nxt.desc_tail = state_q.desc_tail + DESC_ADDR_W'(1'b1);
+      state_nxt.desc_tail = state_q.desc_tail + QUEUE_ADDR_W'(1'b1);
     end
     if (i_event_done) begin
-      state_nxt.desc_head = state_q.desc_head + DESC_ADDR_W'(1'b1);
+      state_nxt.desc_head = state_q.desc_head + QUEUE_ADDR_W'(1'b1);
     end
     state_nxt.pending = state_q.pending + PENDING_W'(create) - PENDING_W'(i_event_done);
     if (o_notice_data) begin
@@ -146,8 +153,9 @@ module lia_derand_queue
   end
 
   // head descriptor
-  // A data event is ready once the fill pointer has reached its end, which the lap bit of the 9-bit
-  // pointers tells apart from a full lap because fewer than 256 bins are ever filled past it.
+  // A data event is ready once the fill pointer has reached its end, which the lap bit of the
+  // pointers tells apart from a full lap because fewer bins than the buffer holds are ever filled past
+  // it.
   assign desc_head = desc_mem[state_q.desc_head];
   assign fill_behind = i_fill_ptr - data_end_mem[state_q.data_head];
   assign head_ready = desc_head.overflow || !fill_behind[PTR_W-1];
@@ -185,7 +193,7 @@ module lia_derand_queue
   assign o_pending = state_q.pending;
 
 `ifndef SYNTHESIS
-  logic [PTR_W-1:0] data_first_mem[MAX_DATA_EVENTS];
+  logic [PTR_W-1:0] data_first_mem[DATA_DEPTH];
   logic [PTR_W-1:0] write_ahead;
 
   always_ff @(posedge i_clk) begin
@@ -218,7 +226,7 @@ module lia_derand_queue
 
   a_desc_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_q.desc_tail - state_q.desc_head == DESC_ADDR_W'(state_q.pending));
+      state_q.desc_tail - state_q.desc_head == QUEUE_ADDR_W'(state_q.pending));
 
   a_data_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

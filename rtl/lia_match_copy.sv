@@ -1,6 +1,9 @@
 module lia_match_copy
   import lia_pkg::*;
-(
+#(
+    parameter int WINDOW_MAX = MAX_WINDOW,
+    parameter int BIN_W = BIN_ADDR_W
+) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic       [   PHASE_W-1:0] i_phase,
@@ -13,23 +16,23 @@ module lia_match_copy
     output logic       [  WINDOW_W-1:0] o_window,
     output logic       [PRE_BINS_W-1:0] o_pre_bins,
     output dump_mode_e                  o_dump_mode,
-    output logic       [  BIN_ADDR_W:0] o_write_ptr,
+    output logic       [       BIN_W:0] o_write_ptr,
     output logic                        o_first_lap,
     output logic                        o_copy,
-    output logic       [BIN_ADDR_W-1:0] o_copy_slot,
+    output logic       [     BIN_W-1:0] o_copy_slot,
     output logic       [ BX_FREE_W-1:0] o_bin,
     output logic                        o_bin_valid
 );
 
   localparam logic [PHASE_W-1:0] LOAD_PHASE = 3'd3;
   localparam logic [PHASE_W-1:0] DECIDE_PHASE = 3'd4;
-  localparam int LEFT_W = $clog2(MAX_WINDOW);
+  localparam int LEFT_W = $clog2(WINDOW_MAX);
   localparam int REACH_W = LATENCY_W + 2;
   localparam int AGE_W = BX_FREE_W;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
   localparam logic [AGE_W-1:0] FIRST_LAP_END = AGE_W'(RING_DEPTH + 2);
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
-  localparam logic [WINDOW_W-1:0] WINDOW_LIMIT = WINDOW_W'(MAX_WINDOW);
+  localparam logic [WINDOW_W-1:0] WINDOW_LIMIT = WINDOW_W'(WINDOW_MAX);
 
   typedef struct packed {
     logic [LATENCY_W-1:0]  latency;
@@ -38,10 +41,17 @@ module lia_match_copy
     dump_mode_e            dump_mode;
   } engine_t;
 
+  // reset window clamped as a loaded one would be
+  localparam logic [WINDOW_W-1:0] WINDOW_RESET =
+      (CFG_DEFAULT.window > WINDOW_LIMIT) ? WINDOW_LIMIT : CFG_DEFAULT.window;
+  localparam logic [PRE_BINS_W-1:0] PRE_BINS_RESET =
+      (WINDOW_W'(CFG_DEFAULT.pre_bins) >= WINDOW_RESET) ?
+      PRE_BINS_W'(WINDOW_RESET - WINDOW_W'(1'b1)) : CFG_DEFAULT.pre_bins;
+
   localparam engine_t ENGINE_RESET = '{
       latency: CFG_DEFAULT.l1a_latency,
-      window: CFG_DEFAULT.window,
-      pre_bins: CFG_DEFAULT.pre_bins,
+      window: WINDOW_RESET,
+      pre_bins: PRE_BINS_RESET,
       dump_mode: CFG_DEFAULT.dump_mode
   };
 
@@ -55,8 +65,8 @@ module lia_match_copy
   logic decide;
   logic copy_nxt;
 
-  logic [BIN_ADDR_W:0] write_ptr_nxt;
-  logic [BIN_ADDR_W:0] write_ptr_q;
+  logic [BIN_W:0] write_ptr_nxt;
+  logic [BIN_W:0] write_ptr_q;
 
   logic [REACH_W-1:0] reach;
   logic [AGE_W-1:0] age_r;
@@ -131,10 +141,10 @@ module lia_match_copy
   );
 
   // bin slot pointer, one lap bit above the slot
-  assign write_ptr_nxt = write_ptr_q + (BIN_ADDR_W + 1)'(1'b1);
+  assign write_ptr_nxt = write_ptr_q + (BIN_W + 1)'(1'b1);
 
   lia_tmr_reg #(
-      .WIDTH(BIN_ADDR_W + 1),
+      .WIDTH(BIN_W + 1),
       .RESET_VALUE('0)
   ) u_write_ptr (
       .i_clk(i_clk),
@@ -165,7 +175,7 @@ module lia_match_copy
       o_bin_valid <= 1'b0;
     end else if (decide) begin
       o_copy <= copy_nxt;
-      o_copy_slot <= write_ptr_q[BIN_ADDR_W-1:0];
+      o_copy_slot <= write_ptr_q[BIN_W-1:0];
       o_bin <= i_bx_free - BX_FREE_W'(reach);
       o_bin_valid <= (REACH_W'(age_r) >= reach);
     end

@@ -208,6 +208,15 @@ task automatic expect_reg(int addr);
         "%s read %08x, model %08x", reg_name(addr), data, sb.read(addr)));
 endtask
 
+// consecutive registers through one READ_INC scan, against the model once the scan has ended
+task automatic expect_block(int addr, int count);
+  bit [31:0] data[$];
+  u_jtag.reg_read_block(addr, count, data);
+  foreach (data[i])
+    check(data[i] === sb.read(addr + i), $sformatf(
+          "%s read %08x, model %08x", reg_name(addr + i), data[i], sb.read(addr + i)));
+endtask
+
 task automatic write_reg(int addr, bit [31:0] data);
   u_jtag.reg_write(addr, data);
   note_write(addr, data);
@@ -266,6 +275,15 @@ task automatic write_at(int addr, bit [31:0] data, longint bx);
         "write of %s took effect in BX %0d, wanted %0d", reg_name(addr), sb.last_write_bx, bx));
   note_write(addr, data);
 endtask
+
+// one key per BX, at least six half-strips from the keys of the other tracks still persisting, so
+// that no pattern of a key reaches another track; a key comes back after 10 or 16 BX, so the
+// persistence must be shorter than that
+function automatic int slot_key(longint bx);
+  int slots = (NUM_HALF_STRIPS / 6 >= 16) ? 16 : NUM_HALF_STRIPS / 6;
+  int spacing = NUM_HALF_STRIPS / slots;
+  return int'((bx * 3) % slots) * spacing + spacing / 2;
+endfunction
 
 function automatic void track_at(longint bx, int key, int bend = -1);
   void'(chamber.add_track(bx, key, bend));
@@ -455,8 +473,7 @@ task automatic test_clct_phase();
     end
     drain(30);
   end
-  for (int f = 0; f < NUM_CFEBS; f++)
-    for (int q = 0; q < 8; q++) expect_reg(ADDR_CNT_TRANSITIONS + 8 * f + q);
+  expect_block(ADDR_CNT_TRANSITIONS, 8 * NUM_CFEBS);
   finish_test(1);
 endtask
 
@@ -562,9 +579,9 @@ task automatic test_clct_cr3_drift();
   longint start;
   longint at;
   bit [31:0] skipped;
-  // every key comes back each 16 BX, which hot detection would mask
+  // every key comes back within 16 BX, which hot detection would mask
   write_reg(ADDR_AUTOMASK_CTRL, 32'h0100_0400);
-  write_reg(ADDR_INPUT_CTRL, 32'd15);
+  write_reg(ADDR_INPUT_CTRL, 32'd9);
   write_reg(ADDR_TRIG_CTRL, {trig_ctrl[31:20], 4'd2, trig_ctrl[15:0]});
   write_reg(ADDR_CNT_SKIPPED, 32'h0);
   calibrate_writes();
@@ -579,9 +596,7 @@ task automatic test_clct_cr3_drift();
     fork
       write_at(ADDR_TRIG_CTRL, {trig_ctrl[31:20], 4'(d2), trig_ctrl[15:0]}, at);
       for (longint bx = tracks_from; bx < at + 20; bx++) begin
-        // keys far apart in successive BX, each key reused only after the persistence
-        int spacing = NUM_HALF_STRIPS / 16;
-        int key = int'((bx * 5) % 16) * spacing + spacing / 2;
+        int key = slot_key(bx);
         wait_until_bx(bx - 5);
         track_at(bx, key, 4);
         first_bx.push_back(bx);
@@ -780,18 +795,37 @@ task automatic test_clct_registers();
     wait_bx(2);
     expect_reg(ADDR_AUTOMASK + w);
   end
-  foreach (addrs[i]) begin
-    reg_spec_t r = spec_reg(addrs[i]);
-    if (r.access != ACCESS_WC || !(addrs[i] inside {[ADDR_CNT_PRETRIG:ADDR_CNT_TRIADS]}) &&
-        addrs[i] != ADDR_CNT_TRANSITIONS + 8 * NUM_CFEBS - 1)
-      continue;
-    expect_reg(addrs[i]);
-    u_jtag.reg_write(addrs[i], $urandom());
-    wait_bx(2);
-    read_reg(addrs[i], value);
-    check(value === 32'h0, $sformatf("%s read %08x after its clear", reg_name(addrs[i]), value));
-    check(value === sb.read(addrs[i]), $sformatf(
-          "%s read %08x, model %08x", reg_name(addrs[i]), value, sb.read(addrs[i])));
+  // counters: read, cleared by a block write of random values, read again
+  begin
+    int counter_first[4] = '{
+        ADDR_CNT_PRETRIG,
+        ADDR_CNT_GLITCH,
+        ADDR_CNT_TRIADS,
+        ADDR_CNT_TRANSITIONS
+    };
+    int counter_count[4] = '{6, 16, NUM_CFEBS, 8 * NUM_CFEBS};
+    foreach (counter_first[r]) begin
+      expect_block(counter_first[r], counter_count[r]);
+      data.delete();
+      for (int i = 0; i < counter_count[r]; i++) data.push_back($urandom());
+      u_jtag.reg_write_block(counter_first[r], data);
+      wait_bx(2);
+      u_jtag.reg_read_block(counter_first[r], counter_count[r], data);
+      foreach (data[i]) begin
+        check(data[i] === 32'h0, $sformatf(
+              "%s read %08x after its clear", reg_name(counter_first[r] + i), data[i]));
+        check(data[i] === sb.read(counter_first[r] + i), $sformatf(
+              "%s read %08x, model %08x",
+              reg_name(
+                  counter_first[r] + i
+              ),
+              data[i],
+              sb.read(
+                  counter_first[r] + i
+              )
+              ));
+      end
+    end
   end
   finish_test();
 endtask
@@ -839,6 +873,9 @@ task automatic test_clct_header();
   registers["CNT_TRIADS"] = ADDR_CNT_TRIADS;
   registers["CNT_TRANSITIONS"] = ADDR_CNT_TRANSITIONS;
 
+  `LIA_CLCT_TB_FIELD(ID, REVISION, 0, 8);
+  `LIA_CLCT_TB_FIELD(ID, NUM_CFEBS, 8, 8);
+  `LIA_CLCT_TB_FIELD(ID, SIGNATURE, 16, 16);
   `LIA_CLCT_TB_FIELD(STATUS, BX0_ERROR, 0, 1);
   `LIA_CLCT_TB_FIELD(STATUS, UPSET, 1, 1);
   `LIA_CLCT_TB_FIELD(COMMAND, CLEAR_UPSET, 0, 1);
@@ -905,6 +942,22 @@ task automatic test_clct_header();
     check(found, $sformatf("no address of %s in the header", register));
   end
 
+  // the IDCODE and the ID register's fixed fields
+  begin
+    bit have_idcode = 0;
+    foreach (header_value[name])
+    if (name.len() >= 6 && name.substr(
+            name.len() - 6, name.len() - 1
+        ) == "IDCODE" && !(name.len() >= 9 && name.substr(
+            name.len() - 9, name.len() - 1
+        ) == "IR_IDCODE")) begin
+      have_idcode = 1;
+      check(header_value[name] == longint'(IDCODE), $sformatf(
+            "%s is %0h, the specification has %0h", name, header_value[name], IDCODE));
+    end
+    check(have_idcode, "no IDCODE in the header");
+  end
+
   // every field: its shift and mask, and its width where the header gives one
   foreach (fields[i]) begin
     string stem = {fields[i].register, "_", fields[i].field, "_"};
@@ -963,29 +1016,27 @@ task automatic test_clct_counters();
   chamber.hot_percent[NUM_LINES-3] = 60;
   traffic(300, 30);
   front.stuck_high = '0;
+  // hot detection off and the automatic masks cleared, so that the slot tracks below all count
+  write_reg(ADDR_AUTOMASK_CTRL, 32'h0100_0400);
+  for (int w = 0; w < MASK_WORDS; w++) u_jtag.reg_write(ADDR_AUTOMASK + w, '1);
   // a lowered drift delay loses pre-triggers into CNT_SKIPPED
-  write_reg(ADDR_INPUT_CTRL, 32'd15);
+  write_reg(ADDR_INPUT_CTRL, 32'd9);
   for (int i = 0; i < 40; i++) begin
-    track_at(current_bx() + 5, (i * 53) % NUM_HALF_STRIPS, 4);
+    track_at(current_bx() + 5, slot_key(current_bx() + 5), 4);
     wait_bx(1);
   end
   fork
     write_reg(ADDR_TRIG_CTRL, {trig_ctrl[31:20], 4'd0, trig_ctrl[15:0]});
     for (int i = 0; i < 260; i++) begin
-      track_at(current_bx() + 5, (i * 53) % NUM_HALF_STRIPS, 4);
+      track_at(current_bx() + 5, slot_key(current_bx() + 5), 4);
       wait_bx(1);
     end
   join
   drain();
-  for (int a = ADDR_CNT_PRETRIG; a <= ADDR_CNT_AUTOMASKED; a++) expect_reg(a);
-  for (int i = 0; i < 8; i++) begin
-    expect_reg(ADDR_CNT_GLITCH + i);
-    expect_reg(ADDR_CNT_TOO_WIDE + i);
-  end
-  for (int f = 0; f < NUM_CFEBS; f++) begin
-    expect_reg(ADDR_CNT_TRIADS + f);
-    for (int q = 0; q < 8; q++) expect_reg(ADDR_CNT_TRANSITIONS + 8 * f + q);
-  end
+  expect_block(ADDR_CNT_PRETRIG, 6);
+  expect_block(ADDR_CNT_GLITCH, 16);
+  expect_block(ADDR_CNT_TRIADS, NUM_CFEBS);
+  expect_block(ADDR_CNT_TRANSITIONS, 8 * NUM_CFEBS);
   read_reg(ADDR_CNT_CLCT, value);
   check(value == 32'(sb.clcts_since_reset), $sformatf(
         "CNT_CLCT %0d, %0d CLCTs seen on o_clct", value, sb.clcts_since_reset));

@@ -1,6 +1,7 @@
 # included from the top Makefile, which provides BUILD and SIM_TEMPLATE
 
-FORMAL_PROOFS := lia_tmr_reg lia_fast_strobe lia_readout_link lia_derand_queue lia_tap
+FORMAL_PROOFS := lia_tmr_reg lia_fast_strobe lia_readout_link lia_derand_queue \
+	lia_derand_queue_cover lia_tap
 FORMAL_BUILD = $(abspath $(BUILD))/formal
 FORMAL_SEED ?= 1
 FORMAL_SIM = $(subst {filelist},formal/lia_formal_tb.f,$(subst {top},lia_formal_tb,$(subst \
@@ -23,6 +24,7 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	    echo "proof $* did not pass: $${status:-no status}"; exit 1; \
 	  fi
 	@grep 'summary: ' $(FORMAL_BUILD)/$*.log | grep -E 'successful|returned' | sed 's/^.*summary: /  /'
+	@grep 'Reached cover statement' $(FORMAL_BUILD)/$*.log | sed 's/^.*Reached/  reached/; s/ (.*$$//' || true
 
 formal-sim:
 	@mkdir -p $(FORMAL_BUILD)

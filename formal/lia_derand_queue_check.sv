@@ -1,6 +1,12 @@
 module lia_derand_queue_check
   import lia_pkg::*;
-(
+#(
+    parameter int QUEUE_DEPTH = DESC_DEPTH,
+    parameter int DATA_DEPTH = MAX_DATA_EVENTS,
+    parameter int BUSY_THRESHOLD = BUSY_LEVEL,
+    parameter int WINDOW_MAX = MAX_WINDOW,
+    parameter int BIN_W = BIN_ADDR_W
+) (
     input logic         i_clk,
     input logic         i_rst_n,
     // every harness takes only the stimulus bits it needs
@@ -10,13 +16,15 @@ module lia_derand_queue_check
 );
 
   localparam logic [PHASE_W-1:0] NOTICE_PHASE = 3'd4;
-  localparam int COUNT_W = 6;
-  localparam int PTR_W = BIN_ADDR_W + 1;
-  localparam int DATA_ADDR_W = $clog2(MAX_DATA_EVENTS);
+  localparam int QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
+  localparam int COUNT_W = QUEUE_ADDR_W + 1;
+  localparam int PTR_W = BIN_W + 1;
+  localparam int DATA_ADDR_W = $clog2(DATA_DEPTH);
   localparam int DATA_COUNT_W = DATA_ADDR_W + 1;
-  localparam logic [PENDING_W-1:0] QUEUE_SIZE = PENDING_W'(DESC_DEPTH);
-  localparam logic [DATA_COUNT_W-1:0] DATA_SIZE = DATA_COUNT_W'(MAX_DATA_EVENTS);
-  localparam logic [PTR_W-1:0] BIN_SIZE = PTR_W'(BIN_DEPTH);
+  localparam logic [PENDING_W-1:0] QUEUE_SIZE = PENDING_W'(QUEUE_DEPTH);
+  localparam logic [PENDING_W-1:0] BUSY_PENDING = PENDING_W'(BUSY_THRESHOLD);
+  localparam logic [DATA_COUNT_W-1:0] DATA_SIZE = DATA_COUNT_W'(DATA_DEPTH);
+  localparam logic [PTR_W-1:0] BIN_SIZE = PTR_W'(2 ** BIN_W);
 
   // environment
   logic    [PHASE_W-1:0] phase_r;
@@ -68,7 +76,7 @@ module lia_derand_queue_check
   /* verilator lint_off UNUSEDSIGNAL */
   logic first_lap;
   logic copy;
-  logic [BIN_ADDR_W-1:0] copy_slot;
+  logic [BIN_W-1:0] copy_slot;
   logic [BX_FREE_W-1:0] bin;
   logic bin_valid;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -76,7 +84,10 @@ module lia_derand_queue_check
   logic busy;
   match_events_t events;
 
-  lia_match_copy u_copy (
+  lia_match_copy #(
+      .WINDOW_MAX(WINDOW_MAX),
+      .BIN_W(BIN_W)
+  ) u_copy (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_phase(phase_r),
@@ -97,7 +108,12 @@ module lia_derand_queue_check
       .o_bin_valid(bin_valid)
   );
 
-  lia_derand_queue u_queue (
+  lia_derand_queue #(
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .DATA_DEPTH(DATA_DEPTH),
+      .BUSY_THRESHOLD(BUSY_THRESHOLD),
+      .BIN_W(BIN_W)
+  ) u_queue (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_phase(phase_r),
@@ -147,9 +163,9 @@ module lia_derand_queue_check
   // event kinds in creation order, indexed by the creation count
   logic [COUNT_W-1:0] created_r;
   logic [COUNT_W-1:0] released_r;
-  logic [DESC_DEPTH-1:0] is_data_r;
+  logic [QUEUE_DEPTH-1:0] is_data_r;
 
-  assign release_data = event_done && is_data_r[released_r[DESC_ADDR_W-1:0]];
+  assign release_data = event_done && is_data_r[released_r[QUEUE_ADDR_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -165,7 +181,7 @@ module lia_derand_queue_check
       created_r <= created_r + COUNT_W'(expect_create);
       released_r <= released_r + COUNT_W'(event_done);
       if (expect_create) begin
-        is_data_r[created_r[DESC_ADDR_W-1:0]] <= expect_data;
+        is_data_r[created_r[QUEUE_ADDR_W-1:0]] <= expect_data;
       end
       if (expect_lost) begin
         model_lost_r <= 1'b1;
@@ -176,7 +192,7 @@ module lia_derand_queue_check
   end
 
   // first bins of the pending data events, oldest first
-  logic [PTR_W-1:0] first_bin_r[MAX_DATA_EVENTS];
+  logic [PTR_W-1:0] first_bin_r[DATA_DEPTH];
   logic [DATA_ADDR_W-1:0] data_head_r;
   logic [DATA_ADDR_W-1:0] data_tail_r;
   logic [PTR_W-1:0] oldest_first;
@@ -220,7 +236,8 @@ module lia_derand_queue_check
     expect_desc.window = window;
     expect_desc.pre_bins = pre_bins;
     expect_desc.dump_mode = dump_mode;
-    expect_desc.first_bin = write_ptr[BIN_ADDR_W-1:0];
+    expect_desc.first_bin = '0;
+    expect_desc.first_bin[BIN_W-1:0] = write_ptr[BIN_W-1:0];
   end
 
   assign track_create  = expect_create && created_r == track_index_r;
@@ -228,7 +245,7 @@ module lia_derand_queue_check
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      track_index_r <= i_stim[127:122];
+      track_index_r <= i_stim[122+:COUNT_W];
       track_pending_r <= 1'b0;
       track_desc_r <= '0;
     end else begin
@@ -239,6 +256,152 @@ module lia_derand_queue_check
       if (track_release) begin
         track_pending_r <= 1'b0;
       end
+    end
+  end
+
+  // Invariants that tie the queue to the model. They hold in every state reached from reset and
+  // make the unbounded proof inductive.
+  localparam logic [PTR_W-1:0] SPAN_MAX = PTR_W'(WINDOW_MAX);
+
+  logic copies_agree;
+  logic counts_match;
+  logic slots_match;
+  logic track_match;
+  logic head_match;
+  logic bins_ordered;
+  logic head_ready_held;
+  logic [PENDING_W-1:0] data_slots;
+  logic [COUNT_W-1:0] track_offset;
+  logic [PTR_W-1:0] end_at[DATA_DEPTH];
+  logic [PTR_W-1:0] first_at[DATA_DEPTH];
+  logic [PTR_W-1:0] newest_end;
+  logic [PTR_W-1:0] newest_first;
+  logic [PTR_W-1:0] span;
+  logic [PTR_W-1:0] step;
+  logic [PTR_W-1:0] head_fill;
+
+  assign copies_agree =
+      u_queue.u_state.copy_a == u_queue.u_state.copy_b
+      && u_queue.u_state.copy_b == u_queue.u_state.copy_c
+      && u_copy.u_engine.copy_a == u_copy.u_engine.copy_b
+      && u_copy.u_engine.copy_b == u_copy.u_engine.copy_c
+      && u_copy.u_left.copy_a == u_copy.u_left.copy_b
+      && u_copy.u_left.copy_b == u_copy.u_left.copy_c
+      && u_copy.u_write_ptr.copy_a == u_copy.u_write_ptr.copy_b
+      && u_copy.u_write_ptr.copy_b == u_copy.u_write_ptr.copy_c;
+
+  assign counts_match =
+      u_queue.state_q.pending == model_pending_r
+      && PENDING_W'(u_queue.state_q.data_pending) == PENDING_W'(model_data_r)
+      && model_pending_r <= QUEUE_SIZE
+      && model_data_r <= DATA_SIZE
+      && PENDING_W'(model_data_r) <= model_pending_r
+      && u_queue.state_q.desc_head == released_r[QUEUE_ADDR_W-1:0]
+      && u_queue.state_q.desc_tail == created_r[QUEUE_ADDR_W-1:0]
+      && PENDING_W'(COUNT_W'(created_r - released_r)) == model_pending_r
+      && u_queue.state_q.data_head == data_head_r
+      && u_queue.state_q.data_tail == data_tail_r
+      && DATA_ADDR_W'(data_tail_r - data_head_r) == DATA_ADDR_W'(model_data_r)
+      && u_queue.lost_r == model_lost_r;
+
+  // pending slots hold the kind they were created with, and the data slots add up
+  logic [QUEUE_ADDR_W-1:0] slot_offset;
+
+  always_comb begin
+    slots_match = 1'b1;
+    data_slots  = '0;
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      slot_offset = QUEUE_ADDR_W'(slot) - released_r[QUEUE_ADDR_W-1:0];
+      if (PENDING_W'(slot_offset) < model_pending_r) begin
+        data_slots = data_slots + PENDING_W'(is_data_r[slot]);
+        if (u_queue.desc_mem[slot].overflow == is_data_r[slot]) begin
+          slots_match = 1'b0;
+        end
+      end
+    end
+    if (data_slots != PENDING_W'(model_data_r)) begin
+      slots_match = 1'b0;
+    end
+  end
+
+  // the followed event is pending exactly while it is in the queue, with its descriptor
+  assign track_offset = track_index_r - released_r;
+
+  always_comb begin
+    track_match = track_pending_r == (PENDING_W'(track_offset) < model_pending_r);
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (track_pending_r && track_index_r[QUEUE_ADDR_W-1:0] == QUEUE_ADDR_W'(slot)
+          && u_queue.desc_mem[slot] != track_desc_r) begin
+        track_match = 1'b0;
+      end
+    end
+  end
+
+  // the offered descriptor is the head of the queue
+  assign head_match = !desc_valid || (model_pending_r != '0 && desc == u_queue.desc_head);
+
+  // bins of the pending data events, oldest first
+  always_comb begin
+    for (int offset = 0; offset < DATA_DEPTH; offset++) begin
+      end_at[offset]   = '0;
+      first_at[offset] = '0;
+      for (int slot = 0; slot < DATA_DEPTH; slot++) begin
+        if (DATA_ADDR_W'(data_head_r + DATA_ADDR_W'(offset)) == DATA_ADDR_W'(slot)) begin
+          end_at[offset]   = u_queue.data_end_mem[slot];
+          first_at[offset] = first_bin_r[slot];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    bins_ordered = 1'b1;
+    newest_end   = '0;
+    newest_first = '0;
+    span         = '0;
+    step         = '0;
+    for (int offset = 0; offset < DATA_DEPTH; offset++) begin
+      span = end_at[offset] - first_at[offset];
+      if (DATA_COUNT_W'(offset) < model_data_r) begin
+        newest_end   = end_at[offset];
+        newest_first = first_at[offset];
+        if (span == '0 || span > SPAN_MAX) begin
+          bins_ordered = 1'b0;
+        end
+      end
+      if (offset + 1 < DATA_DEPTH && DATA_COUNT_W'(offset + 1) < model_data_r) begin
+        step = first_at[(offset+1)%DATA_DEPTH] - first_at[offset];
+        if (step == '0 || step > span) begin
+          bins_ordered = 1'b0;
+        end
+      end
+    end
+    if (model_data_r == '0) begin
+      bins_ordered = bins_ordered && u_copy.left_q == '0;
+    end else begin
+      bins_ordered = bins_ordered && write_ptr == newest_end - PTR_W'(u_copy.left_q);
+      if (u_copy.left_q != '0) begin
+        bins_ordered = bins_ordered && newest_end - newest_first == PTR_W'(u_copy.engine_q.window);
+      end
+    end
+    bins_ordered = bins_ordered && u_copy.engine_q.window != '0
+        && u_copy.engine_q.window <= WINDOW_W'(WINDOW_MAX)
+        && WINDOW_W'(u_copy.left_q) < u_copy.engine_q.window
+        && write_ptr - fill_ptr_r <= PTR_W'(1'b1);
+  end
+
+  // an offered data event has all its bins filled
+  assign head_fill = fill_ptr_r - end_at[0];
+  assign head_ready_held = !desc_valid || desc.overflow || !head_fill[PTR_W-1];
+
+  // a loss seen since reset, for the drain cover
+  logic lost_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_seen_r <= 1'b0;
+    end else if (expect_lost) begin
+      lost_seen_r <= 1'b1;
     end
   end
 
@@ -274,7 +437,7 @@ module lia_derand_queue_check
       assert (notice_data == expect_data);
       assert (pending == model_pending_r);
       assert (model_pending_r <= QUEUE_SIZE && model_data_r <= DATA_SIZE);
-      assert (busy == (model_pending_r >= PENDING_W'(BUSY_LEVEL)));
+      assert (busy == (model_pending_r >= BUSY_PENDING));
       if (rst_n_r) begin
         assert (events.l1a_with_data == expect_data_r && events.overflow == expect_overflow_r
                 && events.lost == expect_lost_r);
@@ -292,6 +455,23 @@ module lia_derand_queue_check
       if (model_data_r != '0 && copy_decision) begin
         assert (write_ahead < BIN_SIZE);
       end
+
+      // invariants
+      assert (copies_agree);
+      assert (counts_match);
+      assert (slots_match);
+      assert (track_match);
+      assert (head_match);
+      assert (bins_ordered);
+      assert (head_ready_held);
+
+      // full, busy, overflow, loss, drain and a full bin buffer
+      cover (model_pending_r == QUEUE_SIZE);
+      cover (busy);
+      cover (expect_overflow);
+      cover (expect_lost);
+      cover (lost_seen_r && model_pending_r == '0);
+      cover (model_data_r != '0 && write_ahead == BIN_SIZE);
     end
   end
 `else
@@ -307,7 +487,7 @@ module lia_derand_queue_check
 
   a_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      busy == (model_pending_r >= PENDING_W'(BUSY_LEVEL)));
+      busy == (model_pending_r >= BUSY_PENDING));
 
   a_event_pulses :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
@@ -330,6 +510,46 @@ module lia_derand_queue_check
   a_no_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       model_data_r != '0 && copy_decision |-> write_ahead < BIN_SIZE);
+
+  a_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) copies_agree);
+
+  a_counts_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) counts_match);
+
+  a_slots_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_match);
+
+  a_track_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_match);
+
+  a_head_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_match);
+
+  a_bins_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bins_ordered);
+
+  a_head_ready_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_ready_held);
+
+  c_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) model_pending_r == QUEUE_SIZE);
+
+  c_busy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) busy);
+
+  c_overflow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) expect_overflow);
+
+  c_lost :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) expect_lost);
+
+  c_drained :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lost_seen_r && model_pending_r == '0);
+
+  c_bins_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      model_data_r != '0 && write_ahead == BIN_SIZE);
 `endif
 
 endmodule

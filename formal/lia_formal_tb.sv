@@ -12,6 +12,9 @@ module lia_formal_tb;
   int           words;
   int           lost;
   int           writes;
+  int           small_full;
+  int           small_lost;
+  int           small_drained;
   logic         quiet;
 
   // an upset lasts less than a cycle, so it is counted at the clock edge
@@ -30,6 +33,9 @@ module lia_formal_tb;
     words = 0;
     lost = 0;
     writes = 0;
+    small_full = 0;
+    small_lost = 0;
+    small_drained = 0;
     rst_n = 1'b0;
     stim = {$urandom, $urandom, $urandom, $urandom};
     repeat (4) @(negedge clk);
@@ -40,13 +46,21 @@ module lia_formal_tb;
       words += int'(u_readout_link.handshake);
       lost += int'(u_derand_queue.events.lost);
       writes += int'(u_tap.update_dr && u_tap.dr_count_r >= 6'd16);
+      small_full += int'(u_derand_queue_small.model_pending_r == 6'd4);
+      small_lost += int'(u_derand_queue_small.expect_lost);
+      small_drained += int'(u_derand_queue_small.lost_seen_r && u_derand_queue_small.event_done
+                            && !u_derand_queue_small.expect_create
+                            && u_derand_queue_small.model_pending_r == 6'd1);
       stim  = {$urandom, $urandom, $urandom, $urandom};
       rst_n = ($urandom_range(19999) != 0);
     end
     $display("formal harnesses: %0d random cycles, %0d upsets, %0d strobes, %0d words", CYCLES,
              upsets, strobes, words);
     $display("formal harnesses: %0d lost l1a, %0d tap data register updates", lost, writes);
-    quiet = upsets == 0 || strobes == 0 || words == 0 || lost == 0 || writes == 0;
+    $display("small queue: %0d cycles full, %0d lost l1a, drained %0d times after a loss",
+             small_full, small_lost, small_drained);
+    quiet = upsets == 0 || strobes == 0 || words == 0 || lost == 0 || writes == 0
+        || small_full == 0 || small_lost == 0 || small_drained == 0;
     if (quiet) begin
       $error("a harness saw no traffic of some kind");
     end
@@ -72,6 +86,19 @@ module lia_formal_tb;
   );
 
   lia_derand_queue_check u_derand_queue (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  // the sizes of the unbounded queue proof
+  lia_derand_queue_check #(
+      .QUEUE_DEPTH(4),
+      .DATA_DEPTH(2),
+      .BUSY_THRESHOLD(3),
+      .WINDOW_MAX(2),
+      .BIN_W(2)
+  ) u_derand_queue_small (
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_stim (stim)

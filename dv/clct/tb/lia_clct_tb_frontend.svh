@@ -19,6 +19,11 @@ class lia_clct_tb_frontend;
   bit [MAX_LINES-1:0] chattering;
   int chatter_period[MAX_LINES];
 
+  // aligned BX of the start bits sent, by layer and half-strip, for the masked-line check
+  int aligned_offset[lia_clct_pkg::MAX_CFEBS];
+  longint starts[int][$];
+  bit [MAX_LINES-1:0] wild;
+
   // tallies
   int triads_sent;
   int triads_dropped;
@@ -29,7 +34,8 @@ class lia_clct_tb_frontend;
     num_lines = cfebs * lia_clct_pkg::CFEB_LINES;
     foreach (cable_delay[f]) begin
       cable_delay[f] = 0;
-      edge_phase[f]  = 0;
+      edge_phase[f] = 0;
+      aligned_offset[f] = 0;
     end
     restart();
   endfunction
@@ -40,6 +46,8 @@ class lia_clct_tb_frontend;
     foreach (free_bx[c]) free_bx[c] = -1000;
     stuck_high = '0;
     chattering = '0;
+    wild = '0;
+    starts.delete();
     triads_sent = 0;
     triads_dropped = 0;
     foreach (sent_by_cfeb[f]) sent_by_cfeb[f] = 0;
@@ -49,6 +57,21 @@ class lia_clct_tb_frontend;
     int cfeb = half_strip / lia_clct_pkg::CFEB_HALF_STRIPS;
     int distrip = (half_strip % lia_clct_pkg::CFEB_HALF_STRIPS) / lia_clct_pkg::DISTRIP_HALF_STRIPS;
     return (lia_common_pkg::NUM_LAYERS * cfeb + layer) * lia_clct_pkg::CFEB_DISTRIPS + distrip;
+  endfunction
+
+  static function int start_key(int layer, int half_strip);
+    return layer * 1024 + half_strip;
+  endfunction
+
+  function void record(int line, longint bx, bit strip, bit half);
+    int cfeb = line / lia_clct_pkg::CFEB_LINES;
+    int layer = (line / lia_clct_pkg::CFEB_DISTRIPS) % lia_common_pkg::NUM_LAYERS;
+    int distrip = line % lia_clct_pkg::CFEB_DISTRIPS;
+    int half_strip = cfeb * lia_clct_pkg::CFEB_HALF_STRIPS +
+        distrip * lia_clct_pkg::DISTRIP_HALF_STRIPS + 2 * strip + half;
+    int key = start_key(layer, half_strip);
+    starts[key].push_back(bx + aligned_offset[cfeb]);
+    while (starts[key][0] < bx - 5000) void'(starts[key].pop_front());
   endfunction
 
   function bit line_free(int line, longint bx);
@@ -72,6 +95,7 @@ class lia_clct_tb_frontend;
     set_bit(line, bx + 1, half_strip[1]);
     set_bit(line, bx + 2, half_strip[0]);
     free_bx[line] = bx + 3;
+    record(line, bx, half_strip[1], half_strip[0]);
     triads_sent++;
     sent_by_cfeb[line/lia_clct_pkg::CFEB_LINES]++;
     return 1;
@@ -87,6 +111,7 @@ class lia_clct_tb_frontend;
     set_bit(line, bx + 1, strip);
     set_bit(line, bx + 2, half);
     free_bx[line] = bx + 3;
+    record(line, bx, strip, half);
     triads_sent++;
     sent_by_cfeb[line/lia_clct_pkg::CFEB_LINES]++;
     return 1;
@@ -106,6 +131,7 @@ class lia_clct_tb_frontend;
         levels[f*lia_clct_pkg::CFEB_LINES+:lia_clct_pkg::CFEB_LINES] =
             bits[bx][f*lia_clct_pkg::CFEB_LINES+:lia_clct_pkg::CFEB_LINES];
     end
+    wild |= stuck_high | chattering;
     for (int c = 0; c < num_lines; c++) begin
       if (stuck_high[c]) levels[c] = 1'b1;
       else if (chattering[c]) levels[c] = ((t / chatter_period[c]) % 2 == 1);

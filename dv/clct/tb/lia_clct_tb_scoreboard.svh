@@ -5,6 +5,7 @@ class lia_clct_tb_scoreboard;
 
   lia_clct_ref_pkg::lia_clct_ref model;
   lia_clct_ref_pkg::lia_clct_ref shadow;
+  lia_clct_tb_frontend front;
 
   int num_cfebs;
   int num_half_strips;
@@ -25,13 +26,15 @@ class lia_clct_tb_scoreboard;
   longint nonzero_bx = 0;
   longint clcts_seen = 0;
   longint shadow_compared = 0;
+  longint masked_checked = 0;
   longint reset_checks = 0;
   longint clcts_since_reset = 0;
   int writes = 0;
   longint last_write_t = -1;
   longint last_write_bx = -1;
 
-  function new(int cfebs);
+  function new(int cfebs, lia_clct_tb_frontend front_end);
+    front = front_end;
     num_cfebs = cfebs;
     num_half_strips = cfebs * lia_clct_pkg::CFEB_HALF_STRIPS;
     model = new(cfebs);
@@ -129,6 +132,8 @@ class lia_clct_tb_scoreboard;
       error($sformatf(
             "BX %0d clct1 ranks %05x, not below clct0 %05x", bx, rank(word.clct1), rank(word.clct0)
             ));
+    if (word.clct0.valid) check_unmasked(word.clct0, bx);
+    if (word.clct1.valid) check_unmasked(word.clct1, bx);
     if (clct != '0) begin
       seen[bx] = clct;
       nonzero_bx++;
@@ -143,6 +148,48 @@ class lia_clct_tb_scoreboard;
               "BX %0d model %010x, but %010x with the masked lines held low", bx, expected, masked
               ));
     end
+  endfunction
+
+  // A CLCT may count a layer only if some line in reach of its key sent a start bit that the
+  // model's mask left open near the validation BX. The aligned BX of a sent start bit is known only
+  // to within a BX delay change, so the window and the mask are taken loosely; the check is an
+  // upper bound that a disabled CFEB or a hot-masked line must not pass.
+  function void check_unmasked(lia_clct_pkg::clct_t clct, longint bx);
+    localparam int SLACK = 8;
+    longint validation = bx - lia_clct_pkg::CLCT_OUTPUT_DELAY;
+    int open_layers = 0;
+    masked_checked++;
+    for (int layer = 0; layer < lia_common_pkg::NUM_LAYERS; layer++) begin
+      bit open = 0;
+      for (
+          int h = int'(clct.key) - lia_clct_pkg::PATTERN_REACH;
+          h <= int'(clct.key) + lia_clct_pkg::PATTERN_REACH && !open;
+          h++
+      ) begin
+        int key = lia_clct_tb_frontend::start_key(layer, h);
+        if (h < 0 || h >= num_half_strips) continue;
+        if (front.wild[lia_clct_tb_frontend::line_of(layer, h)]) open = 1;
+        if (!front.starts.exists(key)) continue;
+        foreach (front.starts[key][i]) begin
+          longint start = front.starts[key][i];
+          if (open || start < validation - 15 - SLACK || start > validation + SLACK) continue;
+          for (longint j = start - SLACK; j <= start + SLACK && !open; j++)
+          if (j >= 0 && j > model_cycle / 8 - 4000 && j <= validation && !model.hit_masked(
+                  layer, h, j
+              ))
+            open = 1;
+        end
+      end
+      open_layers += open;
+    end
+    if (clct.layers > open_layers)
+      error($sformatf(
+            "BX %0d CLCT on key %0d counts %0d layers, but only %0d layers had unmasked start bits in reach",
+            bx,
+            clct.key,
+            clct.layers,
+            open_layers
+            ));
   endfunction
 
   // in reset and from its first edge

@@ -76,7 +76,7 @@ lia_clct_tb_frontend front;
     front = new(NUM_CFEBS);
     chamber = new(front);
     strobes = new();
-    sb = new(NUM_CFEBS);
+    sb = new(NUM_CFEBS, front);
     u_jtag = new();
     fork
       u_jtag.run();

@@ -153,6 +153,12 @@ int write_span = -1;
 function automatic void forget_settings();
   trig_ctrl = TRIG_CTRL_DEFAULT;
   foreach (cfeb_ctrl[f]) cfeb_ctrl[f] = CFEB_CTRL_DEFAULT;
+  update_offsets();
+endfunction
+
+// the front end dates the start bits it sends by the settings that the tests wrote
+function automatic void update_offsets();
+  for (int f = 0; f < MAX_CFEBS; f++) front.aligned_offset[f] = int'(aligned_bx(0, f));
 endfunction
 
 function automatic int drift_delay();
@@ -192,8 +198,10 @@ endfunction
 
 function automatic void note_write(int addr, bit [31:0] data);
   if (addr == ADDR_TRIG_CTRL) trig_ctrl = data;
-  if (addr >= ADDR_CFEB_CTRL && addr < ADDR_CFEB_CTRL + NUM_CFEBS)
+  if (addr >= ADDR_CFEB_CTRL && addr < ADDR_CFEB_CTRL + NUM_CFEBS) begin
     cfeb_ctrl[addr-ADDR_CFEB_CTRL] = data;
+    update_offsets();
+  end
 endfunction
 
 task automatic read_reg(int addr, output bit [31:0] data);
@@ -318,10 +326,10 @@ task automatic finish_test(bit need_clcts = 0);
   string reason = "";
   int total = test_errors + sb.errors + u_jtag.errors;
   $display(
-      "summary %s: BX compared %0d (with CLCT %0d, CLCTs %0d), masked-line shadow BX %0d, reset checks %0d, writes %0d, triads sent %0d, dropped %0d, noise triads %0d, tdo_en checks %0d, cycles %0d",
-      test_name, sb.compared_bx, sb.nonzero_bx, sb.clcts_seen, sb.shadow_compared, sb.reset_checks,
-      sb.writes, front.triads_sent, front.triads_dropped, chamber.noise_hits, u_jtag.tdo_en_checks,
-      cycles_run);
+      "summary %s: BX compared %0d (with CLCT %0d, CLCTs %0d), masked-line checks %0d, shadow BX %0d, reset checks %0d, writes %0d, triads sent %0d, dropped %0d, noise triads %0d, tdo_en checks %0d, cycles %0d",
+      test_name, sb.compared_bx, sb.nonzero_bx, sb.clcts_seen, sb.masked_checked,
+      sb.shadow_compared, sb.reset_checks, sb.writes, front.triads_sent, front.triads_dropped,
+      chamber.noise_hits, u_jtag.tdo_en_checks, cycles_run);
   if (total > 0) reason = $sformatf("%0d errors", total);
   else if (sb.compared_bx == 0) reason = "no BX compared";
   else if (need_clcts && sb.clcts_seen == 0) reason = "no CLCT compared";

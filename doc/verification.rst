@@ -375,11 +375,18 @@ JTAG driver and the fast-control driver of the anode testbench are included unch
        is zero and ``o_tdo_en`` low.
    * - TAP
      - ``o_tdo_en`` is high exactly in Shift-IR and Shift-DR of the driver's reference TAP.
+   * - Masked lines
+     - No CLCT counts more layers than unmasked start bits in reach of its key could give (below).
 
-The masked-line invariant is checked by a second model instance that receives the same pins with the
-lines of a disabled CFEB and the hot-masked lines held low. Its CLCTs must equal those of the first
-model in every BX. This runs in ``clct_random``, where those masks hold for the whole run. Masks that
-change in flight are checked directly by ``clct_cr2_enable``.
+No CLCT may take a layer from a masked line or a disabled CFEB. In every test each CLCT's layer count
+is held to the number of layers that have, within five half-strips of its key, a start bit sent by the
+front-end model in the 15 BX before the validation BX that the model's mask left open at some BX near
+it. Stuck and chattering lines count as open. The aligned BX of a sent start bit is known only to
+within a BX delay change, so the window and the mask are taken with 8 BX of slack. The check is an
+upper bound that a disabled CFEB or a hot-masked line fails, but a mask dated one BX off passes it. In
+``clct_random``, where a disabled CFEB and the hot masks hold for the whole run, a second model instance
+receives the same pins with those lines held low, and its CLCTs must equal those of the first model in
+every BX. Masks that change in flight are checked directly by ``clct_cr2_enable``.
 
 Writes that must take effect in a chosen BX park the data scan in Pause-DR and release it so that
 TCK falls at a measured span before that BX. The test checks the BX that the scoreboard derives from

@@ -2,7 +2,6 @@
 +incdir+tb
 +incdir+clct/tb
 +incdir+clct/model
-../rtl/lia_pkg.sv
 common/lia_ref_fast_pkg.sv
 clct/model/lia_clct_ref_pkg.sv
 clct/tb/lia_clct_tb_pkg.sv

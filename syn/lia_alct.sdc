@@ -23,6 +23,14 @@ set data_inputs [get_ports {i_wire* i_bx0 i_bc_reset i_l1a i_resync i_test_pulse
 # leaves the flop most of the cycle to resolve.
 set_input_delay -max $input_max -clock core_clk $data_inputs
 set_input_delay -min $input_min -clock core_clk $data_inputs
+
+# A hold check on an asynchronous input means nothing, because the first
+# synchronizer flop may go metastable whatever the arrival time. Without this
+# exception the router pads every such input with hold buffers.
+set async_inputs [get_ports {i_wire* i_bx0 i_bc_reset i_l1a i_resync i_test_pulse i_tck i_tms i_tdi
+  i_trst_n}]
+set_false_path -hold -from $async_inputs
+
 set_output_delay -max $output_max -clock core_clk [all_outputs]
 set_output_delay -min $output_min -clock core_clk [all_outputs]
 

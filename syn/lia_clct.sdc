@@ -23,6 +23,13 @@ set data_inputs [get_ports {i_comparator* i_bx0 i_bc_reset i_resync i_tck i_tms 
 # leaves the flop most of the cycle to resolve.
 set_input_delay -max $input_max -clock core_clk $data_inputs
 set_input_delay -min $input_min -clock core_clk $data_inputs
+
+# A hold check on an asynchronous input means nothing, because the first
+# synchronizer flop may go metastable whatever the arrival time. Without this
+# exception the router pads every such input with hold buffers. Every data
+# input of this block is asynchronous.
+set_false_path -hold -from $data_inputs
+
 set_output_delay -max $output_max -clock core_clk [all_outputs]
 set_output_delay -min $output_min -clock core_clk [all_outputs]
 

@@ -77,3 +77,22 @@ Measurement
 target. The short form in the test list runs 1,000 tracks and checks that the efficiency is within three
 standard deviations of the 99.67% expected here. Each run prints the efficiency with its 95% Wilson
 interval and the number of tracks that counted.
+
+.. list-table:: Measured by ``make targets`` (``clct_efficiency``, seed 1, 20,000 tracks)
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Tracks
+     - Counted
+     - Found
+   * - Four layers hit
+     - 1,927
+     - 97.41%
+   * - Five layers hit
+     - 17,824
+     - 99.88%
+   * - Four or more layers
+     - 19,751
+     - 99.64%, 95% interval 99.54% to 99.71%
+
+The result agrees with the expectation of 99.67% and meets the target of 99%.

@@ -468,6 +468,26 @@ found at the right BX with the key within one half-strip, at most one CLCT per 1
 every faulty line masked within the window. The reduced build of two CFEBs runs a subset with
 ``+define+LIA_NUM_CFEBS=2``.
 
+.. list-table:: Cathode targets measured by ``make targets`` (seed 1)
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Run
+     - Target
+     - Result
+   * - ``clct_latency``
+     - Every CLCT at ``d + 6`` after its pre-trigger BX
+     - 28,038 CLCTs, all at 8 BX with ``d = 2``
+   * - ``clct_efficiency``
+     - At least 99%
+     - 99.64% of 19,751 tracks, 95% interval 99.54% to 99.71%
+   * - ``clct_noise_rate``
+     - At most 1 CLCT per 10,000 BX
+     - No CLCT in 300,000 BX, 95% upper limit 1.0e-5 per BX
+   * - ``clct_robustness``
+     - Masked within the window of 256 BX, no CLCT afterwards
+     - 30 lines, the latest masked 98 BX after onset, no CLCT afterwards
+
 Cathode cover points
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -186,6 +186,8 @@ class lia_ref_fast;
       end
     end
 
+    if (!cfg.cfg.auto_resync) candidate_valid = 0;
+
     rec.l1a_number = 0;
     if (rec.l1a) begin
       rec.l1a_number = l1a_counter;

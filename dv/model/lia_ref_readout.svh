@@ -219,6 +219,13 @@ class lia_ref_readout;
     events[ev.index] = w;
   endfunction
 
+  // H1 carries the chamber ID in effect when it is first presented on the link
+  function void set_chamber_id(int index, bit [11:0] chamber_id);
+    if (info[index].chamber_id == chamber_id && info[index].words.size() > 0) return;
+    info[index].chamber_id = chamber_id;
+    format_event(info[index]);
+  endfunction
+
   // Steps the copy engine through BX m+1. The hits and LCT word of BX m enter the history, the
   // notice of an L1A dated BX m arrives in cycle 8m+12 and bin m-L-P is read. The caller sets cfg
   // to the configuration in effect during BX m+1.
@@ -257,7 +264,6 @@ class lia_ref_readout;
         ev.notice_cycle = notice;
         ev.l1a_number = 24'(rec_m.l1a_number);
         ev.bxn = 12'(rec_m.bxn);
-        ev.chamber_id = cfg.chamber_id;
         ev.bx0_error = rec_m.bx0_error_flag;
         ev.upset = upset_flag;
         ev.lost = lost_waiting;

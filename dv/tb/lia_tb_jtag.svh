@@ -244,7 +244,8 @@ class lia_tb_jtag;
             write_t entry;
             entry.addr = int'(dut_addr);
             entry.data = value;
-            entry.at_cycle = block_cycle;
+            // the pins carry this falling edge from the next cycle on
+            entry.at_cycle = block_cycle + 1;
             writes.push_back(entry);
             if (total > 0) chain_writes++;
             if (dut_ir == IR_WRITE_INC) dut_addr++;

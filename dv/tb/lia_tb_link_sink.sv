@@ -9,24 +9,33 @@ module lia_tb_link_sink (
 );
 
   int ready_percent = 50;
+  bit hold_after_head = 0;
+  bit stop_before_head = 0;
+  int head_cycle = -1;
   int errors = 0;
   int words = 0;
 
-  // events as received, and the cycle of each last word
+  // events as received, the cycle of each last word and the cycle in which each H1 first showed
   bit [31:0] events[$][$];
   int done_cycles[$];
+  int h1_cycles[$];
   bit [31:0] current[$];
+  int h1_cycle;
 
   logic [31:0] held_data;
   logic held_last;
   logic held;
 
-  initial o_ready = 0;
+  initial begin
+    o_ready  = 0;
+    h1_cycle = -1;
+  end
 
   // drop a partly received event when the block is reset
   function automatic void restart();
     current.delete();
     held = 0;
+    h1_cycle = -1;
   endfunction
 
   always @(posedge i_clk) begin
@@ -46,13 +55,16 @@ module lia_tb_link_sink (
         $display("ERROR link: word changed or withdrawn while stalled at cycle %0d", i_cycle);
       end
       held = 0;
+      if (i_valid === 1'b1 && current.size() == 1 && h1_cycle < 0) h1_cycle = i_cycle;
       if (i_valid === 1'b1 && o_ready) begin
         current.push_back(i_data);
         words++;
         if (i_last === 1'b1) begin
           events.push_back(current);
           done_cycles.push_back(i_cycle);
+          h1_cycles.push_back(h1_cycle);
           current.delete();
+          h1_cycle = -1;
         end
       end else if (i_valid === 1'b1) begin
         held = 1;
@@ -60,7 +72,10 @@ module lia_tb_link_sink (
         held_last = i_last;
       end
     end
-    o_ready <= ($urandom_range(99, 0) < ready_percent);
+    // a held link accepts H0 and then stalls on H1; a stopped one takes H0 only in head_cycle
+    if (hold_after_head && current.size() == 1) o_ready <= 1'b0;
+    else if (stop_before_head && current.size() == 0) o_ready <= (i_cycle + 1 == head_cycle);
+    else o_ready <= ($urandom_range(99, 0) < ready_percent);
   end
 
 endmodule

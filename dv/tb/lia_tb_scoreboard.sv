@@ -20,15 +20,21 @@ module lia_tb_scoreboard
 );
 
   localparam int MAX_CHANNELS = 672;
-  localparam int READOUT_LAG = 24;
-  localparam int GUARD_BEFORE = 18;
-  localparam int GUARD_AFTER = 22;
+  localparam int READOUT_LAG = 40;
+  localparam int CHANGE_WINDOW = 20;
+  localparam int LCT_LAG = CHANGE_WINDOW - 3;
   localparam int MAX_REPORTS = 30;
 
   typedef struct {
     int addr;
     bit [31:0] data;
   } write_t;
+
+  typedef struct {
+    int bx;
+    int drift_before;
+    int drift_after;
+  } change_t;
 
   typedef lia_pkg::lct_t lct_t;
 
@@ -42,14 +48,14 @@ module lia_tb_scoreboard
   // configuration writes by BX of effect, configuration in effect per BX
   write_t scheduled[int][$];
   lia_ref_cfg cfg_at[int];
-  int apply_latency = 4;
+  int cfg_changes[$];
+  int apply_latency = 5;
 
   // observed and expected trigger words
   bit [31:0] lct_seen[int];
   bit [31:0] lct_by_pretrig[int];
   int lct_waiting[$];
-  int guard_from = -1;
-  int guard_to = -1;
+  change_t trigger_changes[$];
   lia_ref_bx_t records[int];
 
   // readout
@@ -61,6 +67,7 @@ module lia_tb_scoreboard
   int upset_changes[$];
   int invariants_checked = 0;
   int notice_next = 0;
+  int h1_cycles[$];
 
   // automatic mask for each BX, kept only where a bit is set
   bit [MAX_CHANNELS-1:0] automask_at[int];
@@ -108,6 +115,7 @@ module lia_tb_scoreboard
     readout.reset();
     scheduled.delete();
     cfg_at.delete();
+    cfg_changes.delete();
     lct_seen.delete();
     lct_by_pretrig.delete();
     lct_waiting.delete();
@@ -121,37 +129,61 @@ module lia_tb_scoreboard
     last_write_bx = -1;
     last_write_cycle = -1;
     upset_changes.delete();
-    guard_from = -1;
-    guard_to   = -1;
+    trigger_changes.delete();
+    h1_cycles.delete();
     counter_base.delete();
   endfunction
 
   function automatic lia_ref_cfg cfg_of(int bx);
-    for (int b = bx; b >= 0; b--) if (cfg_at.exists(b)) return cfg_at[b];
-    return cfg;
+    int low = 0;
+    int high = cfg_changes.size();
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (cfg_changes[middle] <= bx) low = middle + 1;
+      else high = middle;
+    end
+    if (low == 0) return cfg;
+    return cfg_at[cfg_changes[low-1]];
   endfunction
 
-  function automatic bit affects_trigger(int addr);
-    if (addr >= regs.ADDR_INPUT_CTRL && addr <= regs.ADDR_ACCEL_ENVELOPE) return 1;
-    if (addr >= regs.ADDR_PHASE_DELAY && addr < regs.ADDR_CNT_PRETRIG) return 1;
-    return 0;
+  // trigger settings that the specification does not date to a BX
+  function automatic bit undated_differ(lia_ref_cfg old_cfg, lia_ref_cfg new_cfg);
+    lia_pkg::cfg_t a = old_cfg.cfg;
+    lia_pkg::cfg_t b = new_cfg.cfg;
+    if (a.filter_width != b.filter_width || a.stretch != b.stretch || a.lockout != b.lockout)
+      return 1;
+    if (a.collision_envelope != b.collision_envelope || a.accel_envelope != b.accel_envelope)
+      return 1;
+    if (a.pretrig_threshold != b.pretrig_threshold || a.valid_threshold != b.valid_threshold)
+      return 1;
+    if (a.drift_delay != b.drift_delay || a.trig_mode != b.trig_mode || a.pref_mode != b.pref_mode)
+      return 1;
+    if (a.ghost_distance != b.ghost_distance) return 1;
+    return old_cfg.phase_delay != new_cfg.phase_delay;
   endfunction
 
-  // a committed TAP write at cycle, effective at the first BX boundary apply_latency cycles later
-  function automatic void tap_write(int addr, bit [31:0] data, int at_cycle);
+  // a committed TAP write whose falling TCK is first seen at pin sample t
+  function automatic void tap_write(int addr, bit [31:0] data, int t);
     write_t entry;
-    int bx = (at_cycle + apply_latency + 7) / 8;
+    int bx = (t + apply_latency + 7) / 8;
     entry.addr = addr;
     entry.data = data;
     scheduled[bx].push_back(entry);
     last_write_bx = bx;
-    last_write_cycle = at_cycle;
-    if (affects_trigger(addr)) begin
-      int from = bx - GUARD_BEFORE;
-      int to = bx + GUARD_AFTER;
-      if (guard_to < from - 1) guard_from = from;
-      if (to > guard_to) guard_to = to;
+    last_write_cycle = t;
+  endfunction
+
+  // LCTs pre-triggered in the window before a change of an undated trigger setting are free
+  function automatic bit in_change_window(int bx);
+    foreach (trigger_changes[i]) begin
+      int drifts[2] = '{trigger_changes[i].drift_before, trigger_changes[i].drift_after};
+      foreach (drifts[j]) begin
+        int pretrig = bx - drifts[j] - 4;
+        if (pretrig >= trigger_changes[i].bx - CHANGE_WINDOW && pretrig < trigger_changes[i].bx)
+          return 1;
+      end
     end
+    return 0;
   endfunction
 
   // modelled value of a counter since reset
@@ -226,18 +258,23 @@ module lia_tb_scoreboard
     if (automask_at.exists(bx - 4096)) automask_at.delete(bx - 4096);
   endfunction
 
-  function automatic void compare_lcts();
+  // every change that frees o_lct of BX bx is in effect by BX bx + LCT_LAG
+  function automatic void compare_lcts(int now_bx);
     while (lct_waiting.size() > 0) begin
       int bx = lct_waiting[0];
       bit [31:0] word;
       int pretrig;
+      if (bx > now_bx - LCT_LAG) break;
       if (!trigger.get_lct(bx, word, pretrig)) break;
       void'(lct_waiting.pop_front());
-      lct_by_pretrig[pretrig] = word;
-      if (bx >= guard_from && bx <= guard_to) begin
+
+      // the ring keeps what was sent, in the bin of the drift delay in effect two BX earlier
+      if (in_change_window(bx)) begin
+        lct_by_pretrig[bx-int'(cfg_of(bx-2).cfg.drift_delay)-4] = lct_seen[bx];
         lct_skipped++;
         continue;
       end
+      lct_by_pretrig[pretrig] = word;
       lct_compared++;
       if (word != 0) lct_nonzero++;
       if (lct_seen[bx] !== word)
@@ -350,17 +387,21 @@ module lia_tb_scoreboard
 
   function automatic void compare_events();
     while (events_compared < dut_events.size() && events_compared < readout.events.size()) begin
-      bit [31:0] expected[$] = readout.events[events_compared];
+      bit [31:0] expected[$];
       bit [31:0] seen[$] = dut_events[events_compared];
-      if (expected.size() == 0) break;
+      if (readout.events[events_compared].size() == 0) break;
+      readout.set_chamber_id(events_compared, cfg_of(h1_cycles[events_compared] / 8
+                             ).cfg.chamber_id);
+      expected = readout.events[events_compared];
       for (int i = 0; i < expected.size() || i < seen.size(); i++) begin
         if (i >= seen.size() || i >= expected.size() || seen[i] !== expected[i]) begin
           fail($sformatf(
-               "event %0d word %0d: expected %08x, seen %08x",
+               "event %0d word %0d: expected %08x, seen %08x (H1 first shown in cycle %0d)",
                events_compared,
                i,
                (i < expected.size()) ? expected[i] : 32'hx,
-               (i < seen.size()) ? seen[i] : 32'hx
+               (i < seen.size()) ? seen[i] : 32'hx,
+               h1_cycles[events_compared]
                ));
           break;
         end
@@ -370,9 +411,10 @@ module lia_tb_scoreboard
     end
   endfunction
 
-  // an event received by the link sink in cycle
-  function automatic void event_received(bit [31:0] words[$], int at_cycle);
+  // an event received by the link sink, its last word in cycle at_cycle
+  function automatic void event_received(bit [31:0] words[$], int at_cycle, int h1_cycle);
     dut_events.push_back(words);
+    h1_cycles.push_back(h1_cycle);
     readout.event_done(at_cycle);
     check_invariants();
   endfunction
@@ -405,10 +447,24 @@ module lia_tb_scoreboard
       // configuration changes at the BX boundary
       if (phase == 0) begin
         if (scheduled.exists(bx)) begin
+          automatic lia_ref_cfg old_cfg = snapshot();
           for (int i = 0; i < scheduled[bx].size(); i++) apply_write(bx, scheduled[bx][i]);
           scheduled.delete(bx);
           cfg_at[bx] = snapshot();
-        end else if (bx == 0) cfg_at[0] = snapshot();
+          cfg_changes.push_back(bx);
+          if (undated_differ(old_cfg, cfg_at[bx])) begin
+            change_t change;
+            change.bx = bx;
+            change.drift_before = int'(old_cfg.cfg.drift_delay);
+            change.drift_after = int'(cfg.cfg.drift_delay);
+            trigger_changes.push_back(change);
+          end
+          while (trigger_changes.size() > 0 && trigger_changes[0].bx < bx - 64)
+          void'(trigger_changes.pop_front());
+        end else if (bx == 0) begin
+          cfg_at[0] = snapshot();
+          cfg_changes.push_back(0);
+        end
       end
 
       // models
@@ -437,7 +493,7 @@ module lia_tb_scoreboard
       end else if (lct_seen.exists(bx) && i_lct !== lct_seen[bx]) begin
         fail($sformatf("o_lct changed in phase %0d of BX %0d", phase, bx));
       end
-      compare_lcts();
+      compare_lcts(bx);
       compare_events();
       check_invariants();
     end

@@ -795,6 +795,7 @@ endtask
 
 `include "tests_trigger.svh"
 `include "tests_readout.svh"
+`include "tests_changes.svh"
 
 // register header against the register package and the register map
 `define LIA_TB_PKG_VALUE(name) package_value[`"name`"] = longint'(lia_reg_pkg::name)
@@ -1492,6 +1493,8 @@ task automatic run_test(string name);
       trig_run(name, handled);
       if (handled) return;
       readout_test(name, handled);
+      if (handled) return;
+      changes_test(name, handled);
       if (handled) return;
       $display("TEST %s FAILED: unknown test", name);
       $fatal(1, "unknown test");

@@ -431,7 +431,7 @@ task automatic test_trig_inject();
 
   // accelerator tracks in the first and last slice, preferred, after a delay
   trig_set_ctrl(TRIG_DEFAULT_DRIFT, 2);
-  trig_set_inject(2, 1, 15, 7'h41, 7);
+  trig_set_inject(2, 1, 15, 7'h01 | 7'(1 << (NUM_SLICES - 1)), 7);
   bx = current_bx() + 4;
   strobe_at(STROBE_TEST_PULSE, bx);
   out = bx + 8 + trig_drift() + 4;
@@ -453,7 +453,7 @@ task automatic test_trig_inject();
   trig_expect_count(out - 30, out + 4, 1, "two test pulses inside the delay");
 
   // register fire, track cut by the chamber end
-  trig_set_inject(1, 0, 15, 7'h40, 0);
+  trig_set_inject(1, 0, 15, 7'(1 << (NUM_SLICES - 1)), 0);
   bx = current_bx();
   u_jtag.reg_write(u_sb.regs.ADDR_COMMAND, 32'h1);
   wait_bx(30);
@@ -698,6 +698,26 @@ task automatic test_trig_latency();
   trig_finish();
 endtask
 
+// 95% Wilson score interval of a binomial fraction
+function automatic void trig_wilson(int found, int total, output real low, output real high);
+  real z = 1.959964;
+  real p;
+  real centre;
+  real half;
+  real scale;
+  if (total <= 0) begin
+    low  = 0.0;
+    high = 1.0;
+    return;
+  end
+  p = real'(found) / total;
+  scale = 1.0 + z * z / total;
+  centre = (p + z * z / (2.0 * total)) / scale;
+  half = z * $sqrt(p * (1.0 - p) / total + z * z / (4.0 * total * total)) / scale;
+  low = centre - half;
+  high = centre + half;
+endfunction
+
 // efficiency at the defaults with noise and one dead layer
 task automatic test_trig_efficiency();
   int count = 1000;
@@ -711,6 +731,8 @@ task automatic test_trig_efficiency();
   int bx;
   real efficiency;
   real error;
+  real low;
+  real high;
   void'($value$plusargs("TRACKS=%d", count));
   foreach (tally[n]) begin
     tally[n] = 0;
@@ -742,6 +764,7 @@ task automatic test_trig_efficiency();
   end
   efficiency = (counted > 0) ? real'(found) / counted : 0.0;
   error = (counted > 0) ? $sqrt(efficiency * (1.0 - efficiency) / counted) : 1.0;
+  trig_wilson(found, counted, low, high);
   for (int n = 4; n <= 6; n++)
     if (tally[n] > 0)
       $display(
@@ -752,6 +775,9 @@ task automatic test_trig_efficiency();
       );
   $display("FIGURE trig_efficiency_tracks %0d", counted);
   $display("FIGURE trig_efficiency %0.4f +- %0.4f", efficiency, error);
+  $display(
+      "FIGURE trig_efficiency_interval %0.2f%% of %0d tracks, 95%% Wilson interval %0.2f%% to %0.2f%%",
+      100.0 * efficiency, counted, 100.0 * low, 100.0 * high);
   $display("FIGURE trig_efficiency_expected %0.3f", TRIG_EFFICIENCY_EXPECTED);
   $display("FIGURE trig_efficiency_target %0.2f", TRIG_EFFICIENCY_TARGET);
   // the short run checks agreement with the expectation, the long run the target itself

@@ -1,0 +1,568 @@
+// configuration changed under traffic, chamber ID, automatic resync candidate and spy triggers
+
+int change_landings[$];
+
+// Cycles from the call of a register write to the sample at which its falling TCK is seen. The
+// access is the same every time, so one measured write places the next ones at a chosen phase.
+int change_write_lead = -1;
+
+// slice of the tracks that change_write aims at the BX of effect, none when negative
+int change_aim_slice = -1;
+int change_aimed = 0;
+
+// a write whose falling TCK is seen at a random phase; returns the BX in which it takes effect
+task automatic change_write(int addr, bit [31:0] data, output int landing);
+  int previous = u_sb.last_write_bx;
+  int predicted = -1;
+  @(posedge clk);
+  repeat ($urandom_range(7, 0)) @(posedge clk);
+  if (change_write_lead >= 0) predicted = (cycle + change_write_lead + 12) / 8;
+  if (change_aim_slice >= 0 && predicted >= 0) change_aim(predicted);
+  u_jtag.reg_write(addr, data);
+  wait (u_sb.last_write_bx != previous);
+  landing = u_sb.last_write_bx;
+  check(predicted < 0 || landing == predicted, $sformatf(
+        "write in effect from BX %0d, predicted %0d", landing, predicted));
+  change_landings.push_back(landing);
+endtask
+
+// Tracks with all layers through keys 2, 7 and 12 of one slice, validated in the BX before the BX
+// of effect and in the BX on either side, so that the BX in which a mask change acts decides them.
+function automatic void change_aim(int landing);
+  int pretrig = landing - 1 - int'(u_sb.cfg.cfg.drift_delay);
+  for (int i = 0; i < 3; i++) begin
+    void'(chamber.add_track(pretrig - 1 + i, 16 * change_aim_slice + 2 + 5 * i, 0, 1));
+  end
+  change_aimed++;
+endfunction
+
+// the SCRATCH copies hold the old value up to the boundary and the new one from it
+task automatic change_timing(int phase);
+  bit [31:0] value = $urandom();
+  bit [31:0] old_value = '0;
+  int previous = u_sb.last_write_bx;
+  void'(u_sb.regs.known_value(u_sb.regs.ADDR_SCRATCH, old_value));
+  @(posedge clk);
+  while ((cycle + change_write_lead) % 8 != phase) @(posedge clk);
+  fork
+    begin
+      int landing;
+      int t;
+      wait (u_sb.last_write_bx != previous);
+      landing = u_sb.last_write_bx;
+      t = u_sb.last_write_cycle;
+      check(t % 8 == phase, $sformatf("falling TCK seen at sample %0d, aimed at phase %0d", t, phase
+            ));
+      check(8 * landing >= t + 5 && 8 * landing < t + 13, $sformatf(
+            "write seen at sample %0d scheduled for BX %0d", t, landing));
+      do @(negedge clk); while (cycle < 8 * landing - 1);
+      check(dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r === old_value, $sformatf(
+            "SCRATCH %08x in cycle %0d, before the write of sample %0d takes effect",
+            dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r,
+            cycle,
+            t
+            ));
+      @(negedge clk);
+      check(dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r === value, $sformatf(
+            "SCRATCH %08x in cycle %0d, write of %08x at sample %0d not in effect",
+            dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r,
+            cycle,
+            value,
+            t
+            ));
+    end
+  join_none
+  u_jtag.reg_write(u_sb.regs.ADDR_SCRATCH, value);
+  wait fork;
+endtask
+
+function automatic bit [31:0] change_envelope(bit [29:0] reference);
+  bit [29:0] value = reference;
+  for (int layer = 0; layer < 6; layer++) begin
+    if ($urandom_range(1, 0) == 0) continue;
+    value[5*layer+:5] = 5'($urandom_range(31, 1)) | 5'b00100;
+  end
+  return 32'(value);
+endfunction
+
+task automatic change_measure_lead();
+  int previous = u_sb.last_write_bx;
+  int start;
+  u_jtag.goto_idle();
+  @(posedge clk);
+  start = cycle;
+  u_jtag.reg_write(u_sb.regs.ADDR_SCRATCH, 32'h1234_5678);
+  wait (u_sb.last_write_bx != previous);
+  change_write_lead = u_sb.last_write_cycle - start;
+  wait_bx(4);
+endtask
+
+// mask-all set or cleared, the one-shot settings kept
+task automatic change_mask_all(bit value, output int landing);
+  bit [31:0] input_ctrl;
+  void'(u_sb.regs.known_value(u_sb.regs.ADDR_INPUT_CTRL, input_ctrl));
+  input_ctrl[12] = value;
+  change_write(u_sb.regs.ADDR_INPUT_CTRL, input_ctrl, landing);
+endtask
+
+// hot mask, mask-all, envelopes, thresholds, modes, drift delay and one-shots changed under tracks
+task automatic test_cfg_change_trigger();
+  int stop;
+  int landing;
+  int dated = 0;
+  int undated = 0;
+  bit [671:0] hot = '0;
+  bit [29:0] collision = 30'(lia_pkg::CFG_DEFAULT.collision_envelope);
+  bit [29:0] accel = 30'(lia_pkg::CFG_DEFAULT.accel_envelope);
+  int duration = 6000;
+  void'($value$plusargs("CHANGE_BX=%d", duration));
+
+  // apply time at each phase of the falling TCK
+  wait_bx(2);
+  change_measure_lead();
+  for (int phase = 0; phase < 8; phase++) change_timing(phase);
+
+  chamber.noise_on = 1;
+  stop = current_bx() + duration;
+  fork
+    while (current_bx() < stop) traffic(1, 45, 4);
+    while (current_bx() < stop - 200) begin
+      case ($urandom_range(
+          9, 0
+      ))
+        0: begin
+          int word = $urandom_range(3 * NUM_SLICES - 1, 0);
+          bit [31:0] bits = $urandom() & $urandom() & $urandom();
+          if ($urandom_range(3, 0) == 0) bits = '0;
+          hot[32*word+:32] = bits;
+          change_write(u_sb.regs.ADDR_HOT_MASK + word, bits, landing);
+          dated++;
+        end
+        1, 2: begin
+          // layers 2 and 3 of one slice masked or unmasked under aimed tracks
+          int word;
+          change_aim_slice = $urandom_range(NUM_SLICES - 1, 0);
+          word = 3 * change_aim_slice + 1;
+          hot[32*word+:32] = (hot[32*word+:32] == '1) ? '0 : '1;
+          change_write(u_sb.regs.ADDR_HOT_MASK + word, hot[32*word+:32], landing);
+          change_aim_slice = -1;
+          dated++;
+        end
+        3: begin
+          change_aim_slice = $urandom_range(NUM_SLICES - 1, 0);
+          change_mask_all(1, landing);
+          change_mask_all(0, landing);
+          change_aim_slice = -1;
+          dated += 2;
+        end
+        4: begin
+          change_write(u_sb.regs.ADDR_COLLISION_ENVELOPE, change_envelope(collision), landing);
+          undated++;
+        end
+        5: begin
+          change_write(u_sb.regs.ADDR_ACCEL_ENVELOPE, change_envelope(accel), landing);
+          undated++;
+        end
+        6, 7: begin
+          bit [31:0] value = $urandom_range(
+              3, 2
+          ) | ($urandom_range(
+              5, 3
+          ) << 4) | ($urandom_range(
+              15, 0
+          ) << 8) | ($urandom_range(
+              3, 0
+          ) << 12) | ($urandom_range(
+              3, 0
+          ) << 14) | ($urandom_range(
+              3, 0
+          ) << 16);
+          change_write(u_sb.regs.ADDR_TRIG_CTRL, value, landing);
+          undated++;
+        end
+        default: begin
+          bit [31:0] value = 32'h2 | ($urandom_range(15, 1) << 4) | ($urandom_range(3, 1) << 8);
+          change_write(u_sb.regs.ADDR_INPUT_CTRL, value, landing);
+          undated++;
+        end
+      endcase
+    end
+  join
+  drain(120);
+  $display("FIGURE cfg_change_trigger_dated_writes %0d", dated);
+  $display("FIGURE cfg_change_trigger_undated_writes %0d", undated);
+  $display("FIGURE cfg_change_trigger_lcts_free %0d", u_sb.lct_skipped);
+  $display("FIGURE cfg_change_trigger_aimed_writes %0d", change_aimed);
+  check(dated >= 10 && undated >= 5 && change_aimed >= 6, $sformatf(
+        "%0d dated (%0d aimed) and %0d undated changes", dated, change_aimed, undated));
+  check(u_sb.lct_nonzero >= 200, $sformatf("only %0d LCT words compared", u_sb.lct_nonzero));
+  finish_test(1, 1);
+endtask
+
+// readout settings changed with events being copied and queued
+task automatic test_cfg_change_readout();
+  int bx;
+  int stop;
+  int in_copy = 0;
+  int with_queue = 0;
+  int writes = 0;
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  u_sink.ready_percent = 25;
+  readout_set(120, 8, 2);
+  change_measure_lead();
+  bx   = cycle / 8 + 130;
+  stop = bx + 5000;
+  change_landings.delete();
+  fork
+    while (bx < stop) begin
+      if (!busy) begin
+        readout_track_in_window(bx, $urandom_range(7, 0), int'(u_sb.cfg.cfg.l1a_latency),
+                                int'(u_sb.cfg.cfg.pre_bins));
+        readout_l1a(bx);
+      end
+      bx += $urandom_range(24, 4);
+      readout_wait_bx(bx - 6);
+    end
+    while (cycle / 8 < stop - 300) begin
+      int landing;
+      int latency = $urandom_range(480, 10);
+      int pre_bins = $urandom_range(31, 0);
+      if (latency + pre_bins > 511) pre_bins = 511 - latency;
+      if ($urandom_range(1, 0) == 0)
+        change_write(u_sb.regs.ADDR_READOUT_CTRL, 32'(latency) | (32'($urandom_range(40, 0
+                     )) << 16) | (32'(pre_bins) << 24), landing);
+      else
+        change_write(u_sb.regs.ADDR_READOUT_ID, 32'($urandom_range(3, 0)) | (32'h5A3 << 16),
+                     landing);
+      writes++;
+    end
+  join
+
+  // where each change landed, from the model's events
+  readout_drain();
+  foreach (change_landings[i]) begin
+    int at = change_landings[i];
+    bit copying = 0;
+    foreach (u_sb.readout.info[e]) begin
+      lia_ref_event ev = u_sb.readout.info[e];
+      if (!ev.overflow && at > ev.l1a_bx && at <= ev.l1a_bx + ev.window) copying = 1;
+    end
+    in_copy += copying;
+    with_queue += (u_sb.readout.pending_at(8 * at) > 0);
+  end
+  $display("FIGURE cfg_change_readout_writes %0d", writes);
+  $display("FIGURE cfg_change_readout_in_copy %0d", in_copy);
+  $display("FIGURE cfg_change_readout_with_queue %0d", with_queue);
+  if (in_copy < 3 || with_queue < 3)
+    readout_fail($sformatf(
+                 "of %0d changes %0d landed during a copy and %0d with events queued",
+                 writes,
+                 in_copy,
+                 with_queue
+                 ));
+  if (u_sb.fast.l1a_bx.size() != readout_l1as_issued)
+    readout_fail($sformatf(
+                 "%0d L1As accepted for %0d issued", u_sb.fast.l1a_bx.size(), readout_l1as_issued));
+  readout_end("cfg_change_readout", 150);
+endtask
+
+// chamber ID changed while events wait; in every other round H1 is held on the link across the
+// change, and in every third the link takes H0 so that H1 first shows a cycle or two off the change
+task automatic test_readout_chamber_id_change();
+  bit [3:0] captured;
+  bit [31:0] unused;
+  int bx;
+  int stop;
+  int stalled = 0;
+  int rounds = 0;
+  int near[int];
+  int aims[8] = '{-2, -1, 0, 1, 2, 3, 4, 5};
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  u_sink.ready_percent = 10;
+  readout_set(120, 16, 4);
+  bx   = cycle / 8 + 130;
+  stop = bx + 9000;
+  fork
+    while (bx < stop) begin
+      if (!busy) begin
+        readout_track_in_window(bx, $urandom_range(15, 0), 120, 4);
+        readout_l1a(bx);
+      end
+      bx += $urandom_range(30, 6);
+      readout_wait_bx(bx - 6);
+    end
+    begin
+      u_jtag.scan_ir(lia_tb_jtag::IR_ADDRESS, captured);
+      u_jtag.scan_dr(16, u_sb.regs.ADDR_READOUT_ID, unused);
+      u_jtag.scan_ir(lia_tb_jtag::IR_WRITE, captured);
+      while (cycle / 8 < stop - 200) begin
+        int previous = u_sb.last_write_bx;
+        int kind = rounds % 3;
+        int aim = aims[(rounds/3)%8];
+        rounds++;
+        u_jtag.wait_cycles($urandom_range(7, 0));
+        if (kind == 2) u_sink.stop_before_head = 1;
+        fork
+          u_jtag.scan_dr(32, 32'h1 | (32'($urandom_range(4095, 0)) << 16), unused);
+          if (kind == 1) begin
+            wait (u_jtag.dut_state == lia_tb_jtag::SH_DR && u_jtag.dut_shift_count >= 28);
+            u_sink.ready_percent   = 100;
+            u_sink.hold_after_head = 1;
+            wait (u_sb.last_write_bx != previous);
+            while (cycle < 8 * u_sb.last_write_bx + 16) @(posedge clk);
+            if (u_sink.h1_cycle >= 0 && u_sink.h1_cycle < 8 * u_sb.last_write_bx &&
+                u_sink.current.size() == 1)
+              stalled++;
+            u_sink.hold_after_head = 0;
+            u_sink.ready_percent   = 10;
+          end else if (kind == 2) begin
+            int landing;
+            wait (u_sb.last_write_bx != previous);
+            landing = u_sb.last_write_bx;
+            u_sink.head_cycle = 8 * landing + aim - 1;
+            while (cycle < 8 * landing + 12) @(posedge clk);
+            if (u_sink.current.size() > 0 && u_sink.h1_cycle >= 0) begin
+              int offset = u_sink.h1_cycle - 8 * landing;
+              near[offset] = near.exists(offset) ? near[offset] + 1 : 1;
+            end
+            u_sink.stop_before_head = 0;
+            u_sink.head_cycle = -1;
+          end
+        join
+      end
+    end
+  join
+  $display("FIGURE readout_chamber_id_change_writes %0d", rounds);
+  $display("FIGURE readout_chamber_id_change_h1_stalled %0d", stalled);
+  foreach (near[offset])
+    $display("FIGURE readout_chamber_id_change_h1_at_%0d %0d", offset, near[offset]);
+  if (stalled < 3)
+    readout_fail($sformatf("H1 held across a change in %0d of %0d rounds", stalled, rounds / 3));
+  for (int offset = -1; offset <= 2; offset++)
+    if (!near.exists(offset))
+      readout_fail($sformatf("no H1 first shown %0d cycles after a change", offset));
+  readout_end("readout_chamber_id_change", 60);
+endtask
+
+// a candidate BX0 is forgotten when auto_resync is cleared, even when it is set again in time
+task automatic test_fast_auto_resync_clear();
+  int bx;
+  int stop;
+  chamber.noise_on = 1;
+  write_reg(u_sb.regs.ADDR_ORBIT, 32'd1000);
+  write_reg(u_sb.regs.ADDR_FAST_CTRL, 32'h0000_0162);
+  bx   = bx_with_bxn(0, 30);
+  stop = bx + 5100;
+  strobe_at(STROBE_BX0, bx, 3);
+  strobe_at(STROBE_BX0, bx + 1000, 3);
+  for (int orbit = 2; orbit < 6; orbit++) strobe_at(STROBE_BX0, bx + 1000 * orbit + 7, 3);
+  fork
+    while (current_bx() < stop) traffic(1, 15, 4);
+    begin
+      trig_wait_until(bx + 2010);
+      write_reg(u_sb.regs.ADDR_FAST_CTRL, 32'h0000_0062);
+      write_reg(u_sb.regs.ADDR_FAST_CTRL, 32'h0000_0162);
+      check(current_bx() < bx + 2990, "auto_resync set again after the next BX0");
+    end
+  join
+  drain(200);
+  check(u_sb.fast.bx0_errors == 3, $sformatf("model counted %0d BX0 errors", u_sb.fast.bx0_errors));
+  check(u_sb.fast.realignments == 1, $sformatf("model realigned %0d times", u_sb.fast.realignments
+        ));
+  expect_counter(u_sb.regs.ADDR_CNT_BX0_ERROR);
+  finish_test(1, 1);
+endtask
+
+// SPY_STATUS after a capture, then every slot stored since the arm against the model's edges
+task automatic spy_check_rows(int armed_bx, int trigger_bx, int post, output int rows,
+                              output int hits);
+  bit [31:0] status;
+  bit [31:0] data[$];
+  bit [671:0] raw[16];
+  int slot_bx[16];
+  int last = trigger_bx + post;
+  read_reg(u_sb.regs.ADDR_SPY_STATUS, status);
+  check(status[1:0] === 2'b10, $sformatf("SPY_STATUS %08x after the capture", status));
+  check(int'(status[7:4]) == trigger_bx % 16, $sformatf(
+        "trigger slot %0d, trigger BX %0d", status[7:4], trigger_bx));
+  check(int'(status[11:8]) == (last + 1) % 16, $sformatf(
+        "next write slot %0d, last BX stored %0d", status[11:8], last));
+  read_reg(u_sb.regs.ADDR_STATUS, status);
+  check(status[10:9] === 2'b10, $sformatf("STATUS %08x after the capture", status));
+  for (int slot = 0; slot < 16; slot++) begin
+    bit [671:0] hit_vector;
+    slot_bx[slot] = last - (last - slot) % 16;
+    if (slot_bx[slot] < armed_bx) continue;
+    check(u_sb.trigger.get_hits(slot_bx[slot], hit_vector, raw[slot]), $sformatf(
+          "model has no raw edges of BX %0d", slot_bx[slot]));
+  end
+  rows = 0;
+  hits = 0;
+  for (int slot = 0; slot < 16; slot++) begin
+    if (slot_bx[slot] < armed_bx) continue;
+    u_jtag.reg_read_block(u_sb.regs.ADDR_SPY_DATA + 32 * slot, 3 * NUM_SLICES, data);
+    foreach (data[w]) begin
+      check(data[w] === raw[slot][32*w+:32], $sformatf(
+            "SPY_DATA slot %0d (BX %0d) word %0d: %08x, model %08x",
+            slot,
+            slot_bx[slot],
+            w,
+            data[w],
+            raw[slot][32*w+:32]
+            ));
+      hits += $countones(data[w]);
+    end
+    rows++;
+  end
+endtask
+
+// first BX from bx on with the given BXN, from the fast-control model
+function automatic int spy_bxn_bx(int bx, int bxn);
+  lia_ref_bx_t rec;
+  while (u_sb.fast.get_bx(
+      bx, rec
+  )) begin
+    if (rec.bxn == bxn) return bx;
+    bx++;
+  end
+  return -1;
+endfunction
+
+task automatic spy_arm(output int armed_bx);
+  int previous = u_sb.last_write_bx;
+  u_jtag.reg_write(u_sb.regs.ADDR_COMMAND, 32'h2);
+  wait (u_sb.last_write_bx != previous);
+  armed_bx = u_sb.last_write_bx;
+endtask
+
+// BXN-match trigger far from the arm, close to it, and with post lengths 15, 4 and 0
+task automatic test_cfg_spy_bxn_match();
+  int leads[3] = '{300, 4, 100};
+  int posts[3] = '{15, 4, 0};
+  int write_bx;
+  int rows_total = 0;
+  int hits_total = 0;
+  chamber.noise_on = 1;
+  wait_bx(10);
+  write_bx = current_bx();
+  u_jtag.reg_write(u_sb.regs.ADDR_SCRATCH, 32'h0);
+  write_bx = current_bx() - write_bx;
+  foreach (leads[round]) begin
+    int armed_bx;
+    int target = predicted_bxn(current_bx() + 2 * write_bx + leads[round]);
+    int trigger_bx = -1;
+    int rows;
+    int hits;
+    fork
+      begin
+        u_jtag.reg_write(u_sb.regs.ADDR_SPY_CTRL,
+                         (32'(target) << 16) | (32'(posts[round]) << 4) | 32'h2);
+        spy_arm(armed_bx);
+      end
+      traffic(2 * write_bx, 30, 0);
+    join
+    while (trigger_bx < 0 && current_bx() < armed_bx + 4000) begin
+      traffic(1, 30, 0);
+      trigger_bx = spy_bxn_bx(armed_bx, target);
+    end
+    check(trigger_bx >= armed_bx, $sformatf(
+          "BXN %0d not seen after the arm in BX %0d", target, armed_bx));
+    while (current_bx() < trigger_bx + posts[round] + 4) traffic(1, 30, 0);
+    spy_check_rows(armed_bx, trigger_bx, posts[round], rows, hits);
+    $display("spy round %0d: armed in BX %0d, trigger BX %0d, post %0d, %0d rows, %0d hits", round,
+             armed_bx, trigger_bx, posts[round], rows, hits);
+    rows_total += rows;
+    hits_total += hits;
+  end
+  $display("FIGURE cfg_spy_bxn_match_rows %0d", rows_total);
+  $display("FIGURE cfg_spy_bxn_match_hits %0d", hits_total);
+  check(hits_total >= 20, $sformatf("only %0d hits read back from the spy", hits_total));
+  drain(60);
+  finish_test(1, 0);
+endtask
+
+// orbit length changed with no track in flight, then the BX counter realigned by a BC reset
+task automatic spy_set_orbit(int orbit);
+  int landing;
+  chamber.noise_on = 0;
+  wait_bx(20);
+  change_write(u_sb.regs.ADDR_ORBIT, 32'(orbit), landing);
+  strobe_at(STROBE_BC_RESET, current_bx() + 3, 0);
+  wait_bx(24);
+  chamber.noise_on = 1;
+endtask
+
+// never trigger: still armed after LCTs and every BXN, then a BXN match ends the capture
+task automatic test_cfg_spy_never();
+  bit [31:0] status;
+  int armed_bx;
+  int trigger_bx;
+  int rows;
+  int hits;
+  int lcts_before;
+  spy_set_orbit(100);
+  write_reg(u_sb.regs.ADDR_SPY_CTRL, (32'd40 << 16) | (32'd4 << 4) | 32'h3);
+  spy_arm(armed_bx);
+  lcts_before = u_sb.trigger.lct_count;
+  for (int round = 0; round < 3; round++) begin
+    traffic(150, 40, 0);
+    read_reg(u_sb.regs.ADDR_SPY_STATUS, status);
+    check(status[1:0] === 2'b01, $sformatf("SPY_STATUS %08x with the never trigger", status));
+    read_reg(u_sb.regs.ADDR_STATUS, status);
+    check(status[10:9] === 2'b01, $sformatf("STATUS %08x with the never trigger", status));
+  end
+  check(u_sb.trigger.lct_count > lcts_before && current_bx() - armed_bx > 200,
+        "no LCT or no full orbit while the spy waited");
+
+  // BXN 150 cannot occur before the orbit grows again, so the match BX is the first after that
+  write_reg(u_sb.regs.ADDR_SPY_CTRL, (32'd150 << 16) | (32'd9 << 4) | 32'h2);
+  spy_set_orbit(3564);
+  trigger_bx = -1;
+  while (trigger_bx < 0 && current_bx() < armed_bx + 4000) begin
+    traffic(1, 40, 0);
+    trigger_bx = spy_bxn_bx(armed_bx, 150);
+  end
+  check(trigger_bx > armed_bx, "BXN 150 not seen after the orbit grew");
+  while (current_bx() < trigger_bx + 9 + 4) traffic(1, 40, 0);
+  spy_check_rows(armed_bx, trigger_bx, 9, rows, hits);
+  $display("FIGURE cfg_spy_never_rows %0d", rows);
+  $display("FIGURE cfg_spy_never_hits %0d", hits);
+  check(rows == 16 && hits >= 6, $sformatf("%0d rows with %0d hits read back", rows, hits));
+  drain(60);
+  finish_test(1, 0);
+endtask
+
+// dispatch, found = 0 when the name is not handled here
+task automatic changes_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "cfg_change_trigger":
+    fork
+      test_cfg_change_trigger();
+    join
+    "cfg_change_readout":
+    fork
+      test_cfg_change_readout();
+    join
+    "readout_chamber_id_change":
+    fork
+      test_readout_chamber_id_change();
+    join
+    "fast_auto_resync_clear":
+    fork
+      test_fast_auto_resync_clear();
+    join
+    "cfg_spy_bxn_match":
+    fork
+      test_cfg_spy_bxn_match();
+    join
+    "cfg_spy_never":
+    fork
+      test_cfg_spy_never();
+    join
+    default: found = 0;
+  endcase
+endtask
+

@@ -354,7 +354,8 @@ Event format
      - 
    * - H1
      - ``{4'hB, 4'h0, chamber_id[11:0], bxn[11:0]}``
-     - ``bxn(l)`` of the L1A's BX, and the chamber ID in effect when H1 is sent
+     - ``bxn(l)`` of the L1A's BX, and the chamber ID in effect in the cycle in which H1 is first
+       presented (``o_daq_valid`` high with H1 on ``o_daq_data``)
    * - H2
      - ``{4'hC, dump_mode[1:0], pre_bins[4:0], window[5:0], 11'h0, upset, bx0_error, lost, overflow}``
      - the values the event uses
@@ -465,9 +466,12 @@ instruction IDCODE). Configuration, counters and the data path keep running.
 
 Capture-DR of ADDRESS loads the current address and Capture-DR of WRITE and WRITE_INC loads zero.
 
-A register write takes effect at the next BX boundary. It waits in a holding register and is applied to
-all three copies at the start of phase 0. A read returns the value in effect. Writes come at most once per
-32 TCK periods, so one holding register suffices.
+A register write takes effect at a BX boundary. Let ``t`` be the pin sample at which TCK is first seen
+low after the rising TCK edge that entered Update-DR of a committed WRITE or WRITE_INC. The written value
+is in effect from the first phase-0 cycle ``c`` with ``c >= t + 5``, that is from BX
+``ceil((t + 5) / 8)``. Until then it waits in a holding register, and in cycle ``c`` it is applied to all
+three copies. Commands, counter clears and automatic mask clears act in the same BX. A read returns the
+value in effect. Writes come at most once per 32 TCK periods, so one holding register suffices.
 
 Triplication
 ~~~~~~~~~~~~
@@ -656,8 +660,13 @@ Requests that meet
    * - Injector firing while masks change
      - The injected vector is masked with the mask in effect for the BX it replaces.
    * - Configuration change with LCTs in flight
-     - LCTs pre-triggered in the 20 BX before a change of the trigger configuration may be lost or
-       malformed. No later LCT is affected.
+     - A change of ``HOT_MASK`` or ``mask_all`` acts on the hit vectors as dated in "Masks, injector and
+       one-shots". A change of the envelopes, a threshold, the trigger or preference mode, the drift
+       delay, the stretch, the lockout, the ghost distance, the filter width or a phase delay that takes
+       effect in BX ``B`` may lose or malform the LCTs on ``o_lct`` in BX ``v`` with ``v - d - 4`` in
+       ``B - 20`` to ``B - 1``, where ``d`` is the drift delay before or after the change. Every other
+       LCT follows the algorithm. The ring stores the word sent on ``o_lct`` in BX ``v`` as the LCT word
+       of bin ``v - d - 4``, with the drift delay ``d`` in effect in BX ``v - 2``.
    * - Configuration change with events pending
      - Events keep the window, pre-bins and dump mode they were created with. No event hangs and none is
        lost. Their LCT words may be missing or stale only when ``L + P`` is below ``d + 3``.

@@ -43,13 +43,15 @@ exceeds its cycle limit (``+WATCHDOG=n``) and fails it.
      - Ready high in a random half of the cycles. It checks that a stalled word and ``o_daq_last`` are
        held, that ``o_daq_valid`` is low in reset, and collects the events.
 
-The scoreboard (``lia_tb_scoreboard``) steps the reference model with the pin values of every cycle. A
-register write is applied to the model at the first BX boundary at least four cycles after the falling
-TCK edge of its Update-DR. The specification fixes only "the next BX boundary", so the model can be one
-BX off, and the tests that change the configuration do so while the affected function is quiet or a
-strobe realigns it. LCTs in the window that the specification leaves free after a change of the trigger
-configuration (pre-trigger within 20 BX before it) are not compared, and the summary line of every run
-gives their number.
+The scoreboard (``lia_tb_scoreboard``) steps the reference model with the pin values of every cycle. The
+JTAG driver gives each committed write the pin sample ``t`` at which TCK is first low after Update-DR,
+and the scoreboard applies the write in BX ``ceil((t + 5) / 8)``, as the specification does. For a change
+of a trigger setting that the specification does not date to a BX, the LCTs it leaves free (``o_lct`` in
+BX ``v`` with ``v - d - 4`` in the 20 BX before the change, for the old and the new drift delay) are not
+compared and enter the readout model as they were seen, in the bin the specification gives. Every
+other LCT is compared. Each BX's ``o_lct``
+is compared 17 BX after it was sent, once every change that could free it is known, and the summary
+line of every run gives the number left free.
 
 .. list-table:: Checks made in every test
    :header-rows: 1
@@ -64,6 +66,7 @@ gives their number.
        fast-control model alone.
    * - Event comparison
      - Every event equals the model's event word by word, and the number of events equals the model's.
+       The chamber ID of H1 is the one in effect in the cycle in which the link sink first saw H1.
    * - One event per L1A
      - Event ``i`` carries the number and the BXN of the L1A notice that the readout model gave it, the
        notices of the fast-control model come in order, and the notices passed over since the previous
@@ -87,8 +90,9 @@ Running
 
 Tests are tasks selected by ``+TEST=<name>``, and ``+SEED=<n>`` seeds the stimulus. The test list
 ``dv/tests/tests.lst`` holds one run per line (``<top> <test> <seed> [plusargs]``), and ``make test`` runs
-it. The same testbench builds with Verilator (``--binary --timing --assert``), which measures line and
-branch coverage.
+it. ``trig_efficiency`` prints the efficiency of the tracks with four or more layers, their number and
+the 95% Wilson score interval. The same testbench builds with Verilator (``--binary --timing
+--assert``), which measures line and branch coverage.
 
 Fast-control and configuration tests
 ------------------------------------
@@ -170,6 +174,33 @@ Fast-control and configuration tests
    * - ``cfg_spy``
      - Spy armed with the next-LCT trigger and with a BXN match. A track is sent, and the trigger slot,
        the status bits and the raw edges of the captured slots are compared with the model.
+   * - ``cfg_spy_bxn_match``
+     - BXN-match trigger 300, about 4 and 100 BX after the arm, with post lengths 15, 4 and 0, under
+       tracks and noise. Trigger slot, next write slot, status bits, and the raw edges of every slot
+       stored since the arm against the model.
+   * - ``cfg_spy_never``
+     - Never trigger at an orbit of 100 BX with LCTs in traffic. The spy stays armed and not done over
+       more than four orbits. A BXN match that can only occur after the orbit is restored then ends the
+       capture, and all 16 slots are compared with the model.
+   * - ``cfg_change_trigger``
+     - SCRATCH written with the falling TCK seen at each phase 0 to 7, the copies checked in the cycle
+       before and the cycle of the BX the specification gives. Then hot mask words, mask-all, both
+       envelopes, TRIG_CTRL (thresholds, modes, drift delay, ghost distance), stretch and lockout
+       changed at random TCK phases while tracks, noise and L1As flow. Every LCT outside the free
+       window and every event against the model.
+   * - ``cfg_change_readout``
+     - Latency, window, pre-bins and dump mode changed at random TCK phases while L1As arrive every 4 to
+       24 BX and the link is ready a quarter of the time. At least three changes land while a window is
+       being copied and three while events are queued. Every event against the model, every L1A
+       accepted, and the link drains.
+   * - ``readout_chamber_id_change``
+     - Chamber ID changed every 76 BX at random TCK phases with events queued. In every third change H1
+       is held on the link across it, and in every third the link takes H0 so that H1 is first
+       presented 2 cycles before to 5 cycles after the change. Every header against the model.
+   * - ``fast_auto_resync_clear``
+     - Orbit of 1000 BX, auto resync on. A mismatching BX0, then auto_resync cleared and set again, then
+       a mismatching BX0 one orbit later, which must not realign, then a third, which realigns. Three
+       BX0 errors, one realignment, BXNs of every LCT and event against the model.
    * - ``reset_mid_traffic``
      - ``i_rst_n`` in the middle of traffic and readout, then an L1A and a TAP access in cycle 0.
        Configuration back to its reset values, later traffic against the model.
@@ -309,20 +340,27 @@ Requests that meet
      - ``cfg_counter_clear_increment``
    * - Last word of an event and an L1A in one cycle
      - ``tb_match release_at_notice``
+   * - Configuration change with LCTs in flight
+     - ``cfg_change_trigger``
+   * - Configuration change with events pending
+     - ``cfg_change_readout``, ``readout_mode_change``
 
 The two triplication cases place the upset in the last cycle before the BX boundary at which the write
-takes effect. The tests first shift the TAP so that Update-DR falls in phase 1, seven cycles before
-that boundary, and every TCK period then lasts exactly two BX. The placement is checked against the
-copies of the written register.
+takes effect. The tests first shift the TAP so that TCK is first seen low after Update-DR in phase 1,
+seven cycles before that boundary, and every TCK period then lasts exactly two BX. The placement is
+checked against the copies of the written register.
 
 Known limits
 ------------
 
-The apply time of a register write is known to the model within one BX only, as described above. The
+No test changes the filter width or a phase delay while hits arrive. ``readout_chamber_id_change``
+fails: when H0 was presented before a chamber ID change, H1 carries the old chamber ID although it is
+first presented after the change. The orbit length is changed only where no BXN depends on the BX in
+which the new length first decides the count, because the specification does not date it. The
 random L1A source of the tests keeps L1As two BX apart, so that only ``fast_two_l1a_one_bx`` meets two
-L1As in one BX. ``cfg_counter_clear_increment`` fails: CNT_UPSET reads 1 after a correction in the cycle
-of its clear. The upsets of ``cfg_tmr_control`` and the same-cycle tests force copies by hierarchical
-name, so they follow the instance names of the design. The runs of the reduced build pass
+L1As in one BX. The upsets of ``cfg_tmr_control`` and the same-cycle tests force copies by hierarchical
+name, and ``cfg_change_trigger`` reads the SCRATCH copies, so they follow the instance names of the
+design. The runs of the reduced build pass
 ``+define+LIA_NUM_SLICES=2`` to the simulator, and a coverage build does not see it, so under
 ``make coverage`` they run at full size. The hit ring's contents
 for bins before cycle 0 are not specified, and ``fast_reset_strobes`` expects them to read as zero.

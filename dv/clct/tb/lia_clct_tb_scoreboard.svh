@@ -15,6 +15,7 @@ class lia_clct_tb_scoreboard;
   bit [MAX_LINES-1:0] shadow_zero = '0;
 
   longint model_cycle = -1;
+  longint shadow_cycle = -1;
   bit [39:0] last_clct = '0;
 
   // CLCT words seen, by output BX
@@ -50,7 +51,8 @@ class lia_clct_tb_scoreboard;
   function void reset();
     model.reset();
     shadow.reset();
-    model_cycle = -1;
+    model_cycle  = -1;
+    shadow_cycle = -1;
     seen.delete();
     last_clct = '0;
     clcts_since_reset = 0;
@@ -61,7 +63,10 @@ class lia_clct_tb_scoreboard;
     bit [335:0] pins = '0;
     pins[MAX_LINES-1:0] = comparator;
     model.cycle(pins, bx0, bc_reset, resync);
-    if (shadow_on) shadow.cycle(pins & ~336'(shadow_zero), bx0, bc_reset, resync);
+    if (shadow_on) begin
+      shadow.cycle(pins & ~336'(shadow_zero), bx0, bc_reset, resync);
+      shadow_cycle++;
+    end
     model_cycle++;
   endfunction
 
@@ -140,7 +145,9 @@ class lia_clct_tb_scoreboard;
       clcts_seen += word.clct0.valid + word.clct1.valid;
       clcts_since_reset += word.clct0.valid + word.clct1.valid;
     end
-    if (shadow_on) begin
+    if (shadow_on && shadow_cycle != model_cycle)
+      error($sformatf("shadow model at cycle %0d, model at %0d", shadow_cycle, model_cycle));
+    else if (shadow_on) begin
       bit [39:0] masked = shadow.expected_clct(bx);
       shadow_compared++;
       if (masked !== expected)

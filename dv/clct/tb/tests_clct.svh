@@ -1173,10 +1173,10 @@ task automatic test_clct_random();
   end
   for (int c = 0; c < NUM_LINES; c++)
     masked[c] = words[c/32][c%32] || (NUM_CFEBS > 1 && c / CFEB_LINES == off);
-  // the shadow model starts from the same state at the next reset
-  start_reset();
+  // the shadow model must be on before the reset ends, so that it takes cycle 0 too
   sb.shadow_on   = 1;
   sb.shadow_zero = masked;
+  start_reset();
   write_reg(ADDR_INPUT_CTRL, 32'($urandom_range(15, 3)));
   if (NUM_CFEBS > 1) write_reg(ADDR_CFEB_CTRL + off, 32'h0);
   foreach (words[w]) if (words[w] != 0) write_reg(ADDR_HOT_MASK + w, words[w]);
@@ -1184,7 +1184,15 @@ task automatic test_clct_random();
   chamber.noise_per_million = 5000;
   chamber.noise_on = 1;
   for (int i = 0; i < 6; i++) begin
+    int cfeb = $urandom_range(NUM_CFEBS - 1, 0);
     traffic(150, 40);
+    // a pattern layer, the persistence and the timing of an enabled CFEB change under traffic too
+    write_reg(ADDR_PATTERN + 8 * $urandom_range(NUM_PATTERNS - 1, 0) + $urandom_range(5, 0),
+              32'($urandom_range(11'h7FF, 1)));
+    write_reg(ADDR_INPUT_CTRL, 32'($urandom_range(15, 3)));
+    if (NUM_CFEBS == 1 || cfeb != off)
+      write_reg(ADDR_CFEB_CTRL + cfeb, {
+                23'h0, 1'b1, 1'b0, 3'($urandom_range(3, 0)), 1'b0, 3'($urandom_range(7, 0))});
     write_reg(ADDR_TRIG_CTRL, {
               9'h0,
               3'($urandom_range(7, 0)),

@@ -486,8 +486,9 @@ the write.
    * - ``clct_fast``
      - BC reset with an offset, a short orbit, misplaced BX0, resync clearing the flag, automatic resync.
    * - ``clct_random``
-     - Random settings changed under traffic, a disabled CFEB, random hot masks and noise, with the
-       masked-line invariant.
+     - Thresholds, minimum patterns, drift delay, ghost distance, pattern masks, persistence, and the
+       sample phase and BX delay of enabled CFEBs changed under traffic, with a disabled CFEB, random
+       hot masks and noise, and the second model with the masked lines held low.
    * - ``clct_latency``
      - Every CLCT carries the BXN of its output BX less ``d + 6``, with occupancy rising from 10% to two
        tracks per BX and hot detection off.

@@ -69,7 +69,7 @@ class lia_clct_tb_chamber;
     pending[bx].push_back(entry);
   endfunction
 
-  // a track of one bend through key half-strip key; bend -1 picks one at random
+  // track through a key, bend -1 for a random one
   function track_t add_track(longint bx, int key, int bend = -1);
     track_t track;
     track.bx = bx;

@@ -6,7 +6,7 @@ class lia_clct_tb_frontend;
   int num_cfebs;
   int num_lines;
 
-  // board timing: bits of chamber BX b leave CFEB f in samples 8 (b + cable_delay) + edge_phase onwards
+  // bits of chamber BX b leave CFEB f from sample 8 (b + cable_delay) + edge_phase
   int cable_delay[lia_clct_pkg::MAX_CFEBS];
   int edge_phase[lia_clct_pkg::MAX_CFEBS];
 

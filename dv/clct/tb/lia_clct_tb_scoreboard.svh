@@ -10,7 +10,7 @@ class lia_clct_tb_scoreboard;
   int num_cfebs;
   int num_half_strips;
 
-  // lines held at zero in the shadow model; they are masked or disabled for the whole test
+  // lines held low in the shadow model
   bit shadow_on = 0;
   bit [MAX_LINES-1:0] shadow_zero = '0;
 
@@ -110,7 +110,7 @@ class lia_clct_tb_scoreboard;
             ));
   endfunction
 
-  // o_clct in the middle of cycle t against the model, and its form against the specification
+  // output of cycle t
   function void check_output(longint t, bit [39:0] clct, bit bx_strobe);
     lia_clct_pkg::clct_word_t word = clct;
     longint bx = t / 8;
@@ -157,10 +157,9 @@ class lia_clct_tb_scoreboard;
     end
   endfunction
 
-  // A CLCT may count a layer only if some line in reach of its key sent a start bit that the
-  // model's mask left open near the validation BX. The aligned BX of a sent start bit is known only
-  // to within a BX delay change, so the window and the mask are taken loosely; the check is an
-  // upper bound that a disabled CFEB or a hot-masked line must not pass.
+  // A CLCT may count a layer only if a start bit in reach of its key was left open by the model's
+  // mask. The aligned BX of a sent start bit is known only to within a BX delay change, so the
+  // window and the mask are taken with slack, which makes this an upper bound.
   function void check_unmasked(lia_clct_pkg::clct_t clct, longint bx);
     localparam int SLACK = 8;
     longint validation = bx - lia_clct_pkg::CLCT_OUTPUT_DELAY;

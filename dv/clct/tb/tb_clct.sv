@@ -99,7 +99,7 @@ lia_clct_tb_frontend front;
     u_jtag.block_cycle = cycle;
   end
 
-  // pins of the next cycle, random levels while in reset; the model takes the same pins
+  // pins of the next cycle, random in reset, and the same pins to the model
   always @(posedge clk) begin
     cycles_run++;
     if (cycles_run > watchdog_limit) begin

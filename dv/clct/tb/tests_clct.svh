@@ -208,7 +208,7 @@ task automatic read_reg(int addr, output bit [31:0] data);
   u_jtag.reg_read(addr, data);
 endtask
 
-// register against the model once the read has completed; counters must be still
+// register against the model, with counters still
 task automatic expect_reg(int addr);
   bit [31:0] data;
   read_reg(addr, data);
@@ -249,7 +249,7 @@ task automatic park_write(int addr, bit [31:0] data);
   u_jtag.tms_sequence('{0});
 endtask
 
-// Exit2-DR, Update-DR and back to Run-Test/Idle; returns the cycle at which it started
+// release of a parked write
 task automatic release_write(output int started);
   @(posedge clk);
   started = cycle;
@@ -267,7 +267,7 @@ task automatic calibrate_writes();
   write_span = int'(sb.last_write_t) - started;
 endtask
 
-// a write whose effect BX is chosen; parking takes about 160 BX
+// write in effect from a chosen BX, parked for about 160 BX first
 task automatic write_at(int addr, bit [31:0] data, longint bx);
   int started;
   longint release_cycle;
@@ -284,9 +284,8 @@ task automatic write_at(int addr, bit [31:0] data, longint bx);
   note_write(addr, data);
 endtask
 
-// one key per BX, at least six half-strips from the keys of the other tracks still persisting, so
-// that no pattern of a key reaches another track; a key comes back after 10 or 16 BX, so the
-// persistence must be shorter than that
+// One key per BX, at least six half-strips from the other persisting tracks, so that no pattern
+// reaches them. A key returns after 10 or 16 BX, which the persistence must not exceed.
 function automatic int slot_key(longint bx);
   int slots = (NUM_HALF_STRIPS / 6 >= 16) ? 16 : NUM_HALF_STRIPS / 6;
   int spacing = NUM_HALF_STRIPS / slots;
@@ -350,7 +349,7 @@ task automatic test_clct_smoke();
   finish_test(1);
 endtask
 
-// a straight six-layer track alone gives one CLCT on its key, pattern 4, six layers, at d + 6
+// one straight six-layer track gives one CLCT on its key with pattern 4 at d + 6
 function automatic void expect_single(longint bx, int key, string what);
   longint out = bx + drift_delay() + CLCT_OUTPUT_DELAY;
   clct_word_t word = sb.seen.exists(out) ? clct_word_t'(sb.seen[out]) : '0;
@@ -510,7 +509,7 @@ task automatic test_clct_cr1_delay();
   finish_test(1);
 endtask
 
-// CR-1: reset released while triads are in flight; the decoders hold until two zeros
+// CR-1: reset released with triads in flight
 task automatic test_clct_cr1_reset();
   for (int round = 0; round < 4; round++) begin
     traffic(60, 30);
@@ -533,8 +532,7 @@ task automatic test_clct_cr1_reset();
   finish_test(1);
 endtask
 
-// CR-2: triads whose start bit was masked never count, with the mask cleared or the CFEB enabled
-// in mid-triad next to a three-layer track
+// CR-2: hot mask cleared or CFEB enabled in mid-triad beside a three-layer track
 task automatic test_clct_cr2_enable();
   int cfeb = $urandom_range(NUM_CFEBS - 1, 0);
   calibrate_writes();
@@ -547,7 +545,7 @@ task automatic test_clct_cr2_enable();
     if (use_enable) write_reg(ADDR_CFEB_CTRL + cfeb, 32'h0);
     else write_reg(ADDR_HOT_MASK + line / 32, 32'(1) << (line % 32));
     at = current_bx() + 220;
-    // layer 4 of the key starts a triad while masked; it ends after the mask is gone
+    // layer 4 starts a triad while masked and ends it after the mask is gone
     if (use_enable) begin
       void'(front.hit(4, key & ~3, at - 2));
       track_bx = at + 1;
@@ -612,7 +610,7 @@ task automatic test_clct_cr3_drift();
       end
     join
     wait_bx(40);
-    // directly from the rule: lowered loses the BX v0 - d1 .. v0 - d2 - 1, raised loses none
+    // lowering loses the pre-triggers of BX v0 - d1 to v0 - d2 - 1, raising loses none
     foreach (first_bx[k]) begin
       longint n = first_bx[k];
       int found = 0;
@@ -757,7 +755,7 @@ task automatic test_clct_registers();
     check(values[addr] === sb.read(addr), $sformatf(
           "%s reset value %08x, model %08x", reg_name(addr), values[addr], sb.read(addr)));
   end
-  // ones, then random values through every address; only RW bits stick
+  // ones, then random values, through every address
   for (int pass = 0; pass < 2; pass++) begin
     foreach (first[r]) begin
       data.delete();
@@ -803,7 +801,7 @@ task automatic test_clct_registers();
     wait_bx(2);
     expect_reg(ADDR_AUTOMASK + w);
   end
-  // counters: read, cleared by a block write of random values, read again
+  // counter clears
   begin
     int counter_first[4] = '{
         ADDR_CNT_PRETRIG,
@@ -841,15 +839,16 @@ endtask
 `define LIA_CLCT_TB_FIELD(reg_name, field, shift, width) \
     fields.push_back('{`"reg_name`", `"field`", shift, width})
 
+typedef struct {
+  string register;
+  string field;
+  int shift;
+  int width;
+} header_field_t;
+
 // the software header against the register map typed from the specification
 task automatic test_clct_header();
-  typedef struct {
-    string register;
-    string field;
-    int shift;
-    int width;
-  } field_t;
-  field_t fields[$];
+  header_field_t fields[$];
   longint header_value[string];
   string path = "sw/lia_clct_regs.h";
   string line;
@@ -966,7 +965,7 @@ task automatic test_clct_header();
     check(have_idcode, "no IDCODE in the header");
   end
 
-  // every field: its shift and mask, and its width where the header gives one
+  // field shifts, masks and widths
   foreach (fields[i]) begin
     string stem = {fields[i].register, "_", fields[i].field, "_"};
     bit [31:0] mask = ((33'h1 << fields[i].width) - 1) << fields[i].shift;
@@ -1061,7 +1060,7 @@ task automatic test_clct_counters();
   finish_test(1);
 endtask
 
-// BC reset, a BX0 out of place, resync, a short orbit with an offset; the BXN field follows
+// fast control under traffic
 task automatic test_clct_fast();
   bit [31:0] status;
   // the new length must lie above the BX counter when it takes effect
@@ -1103,8 +1102,8 @@ task automatic test_clct_fast();
   finish_test(1);
 endtask
 
-// one copy of a voted register flipped between two edges, so that exactly one cycle is corrected;
-// the paths are the one place where the testbench names the design's inside
+// A copy is flipped between two edges so that exactly one cycle is corrected. These paths are the
+// only names inside the design that the testbench uses.
 `define LIA_CLCT_TB_UPSET(path, width, bit_index) \
     begin \
       @(negedge clk); \
@@ -1160,8 +1159,7 @@ task automatic test_clct_tmr_force();
   finish_test(1);
 endtask
 
-// fixed seeds: random settings, a disabled CFEB, random masks, noise; the masked lines also held low
-// in a second model, which must give the same CLCTs
+// random settings, static masks and the shadow model
 task automatic test_clct_random();
   int off = $urandom_range(NUM_CFEBS - 1, 0);
   bit [MAX_LINES-1:0] masked = '0;

@@ -56,7 +56,7 @@ task automatic test_clct_latency();
     wait_bx(1);
   end
   drain();
-  // the BXN field dates the pre-trigger; no BC reset ran, so bxn(m) is m modulo the orbit
+  // no BC reset runs here, so bxn(m) is m modulo the orbit
   foreach (sb.seen[out]) begin
     clct_word_t word = sb.seen[out];
     clct_t clcts[2] = '{word.clct0, word.clct1};
@@ -266,7 +266,7 @@ task automatic test_clct_robustness();
           masked_by - onset
           ));
   end
-  // keys near the stuck distrip, early and after the masking
+  // keys near the stuck distrip, in the window and after it
   foreach (sb.seen[out]) begin
     clct_word_t word = sb.seen[out];
     clct_t clcts[2] = '{word.clct0, word.clct1};

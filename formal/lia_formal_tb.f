@@ -1,6 +1,7 @@
 ../rtl/lia_common_pkg.sv
 ../rtl/lia_pkg.sv
 ../rtl/lia_reg_pkg.sv
+../rtl/lia_clct_pkg.sv
 ../rtl/lia_sync.sv
 ../rtl/lia_tmr_copy.sv
 ../rtl/lia_tmr_reg.sv
@@ -10,9 +11,13 @@
 ../rtl/lia_match_copy.sv
 ../rtl/lia_derand_queue.sv
 ../rtl/lia_tap.sv
+../rtl/lia_clct_triad.sv
+../rtl/lia_clct_pattern_drift.sv
 lia_tmr_reg_check.sv
 lia_fast_strobe_check.sv
 lia_readout_link_check.sv
 lia_derand_queue_check.sv
 lia_tap_check.sv
+lia_clct_triad_check.sv
+lia_clct_drift_check.sv
 lia_formal_tb.sv

@@ -67,21 +67,20 @@ module lia_best_two
 
   pair_t node[1:NODES-1];
 
-  // leaves, an absent item is all zero
+  // absent items and the empty second place of a leaf keep an index, which the outputs mask, so
+  // that index bits that are constant within a subtree leave no register behind
   for (genvar k = 0; k < LEAVES; k++) begin : g_leaf
+    localparam logic [INDEX_W-1:0] INDEX = INDEX_W'(k);
     if (k < NUM_ITEMS) begin : g_item
-      entry_t entry;
-      always_comb begin
-        entry = '0;
-        if (i_rank[k] != '0) begin
-          entry.rank  = i_rank[k];
-          entry.data  = i_data[k];
-          entry.index = INDEX_W'(k);
-        end
-      end
-      assign node[LEAVES+k] = '{second: '0, best: entry};
+      assign node[LEAVES+k] = '{
+              second: '{rank: '0, data: '0, index: INDEX},
+              best: '{rank: i_rank[k], data: i_data[k], index: INDEX}
+          };
     end else begin : g_pad
-      assign node[LEAVES+k] = '0;
+      assign node[LEAVES+k] = '{
+              second: '{rank: '0, data: '0, index: INDEX},
+              best: '{rank: '0, data: '0, index: INDEX}
+          };
     end
   end
 
@@ -107,12 +106,13 @@ module lia_best_two
     end
   end
 
+  // an absent result is all zero
   assign o_best_rank = node[1].best.rank;
-  assign o_best_data = node[1].best.data;
-  assign o_best_index = node[1].best.index;
+  assign o_best_data = (node[1].best.rank != '0) ? node[1].best.data : '0;
+  assign o_best_index = (node[1].best.rank != '0) ? node[1].best.index : '0;
   assign o_second_rank = node[1].second.rank;
-  assign o_second_data = node[1].second.data;
-  assign o_second_index = node[1].second.index;
+  assign o_second_data = (node[1].second.rank != '0) ? node[1].second.data : '0;
+  assign o_second_index = (node[1].second.rank != '0) ? node[1].second.index : '0;
 
   if (NUM_ITEMS < 2 || INDEX_W < LEVELS || STAGES < 1 || STAGES > PHASES) begin : g_unsupported
     $error("lia_best_two: %0d items, %0d index bits, %0d stages", NUM_ITEMS, INDEX_W, STAGES);
@@ -123,14 +123,6 @@ module lia_best_two
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       node[1].second.rank != '0
       |-> {node[1].best.rank, node[1].best.index} > {node[1].second.rank, node[1].second.index});
-
-  a_best_absent_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      node[1].best.rank == '0 |-> node[1].best == '0);
-
-  a_second_absent_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      node[1].second.rank == '0 |-> node[1].second == '0);
 `endif
 
 endmodule

@@ -194,9 +194,9 @@ Fast-control and configuration tests
        being copied and three while events are queued. Every event against the model, every L1A
        accepted, and the link drains.
    * - ``readout_chamber_id_change``
-     - Chamber ID changed every 76 BX at random TCK phases with events queued. In every third change H1
-       is held on the link across it, and in every third the link takes H0 so that H1 is first
-       presented 2 cycles before to 5 cycles after the change. Every header against the model.
+     - Chamber ID changed about every 76 BX at random TCK phases with events queued. In every third
+       change H1 is held on the link across it, and in every third the link takes H0 so that H1 is
+       first presented 2 cycles before to 5 cycles after the change. Every header against the model.
    * - ``fast_auto_resync_clear``
      - Orbit of 1000 BX, auto resync on. A mismatching BX0, then auto_resync cleared and set again, then
        a mismatching BX0 one orbit later, which must not realign, then a third, which realigns. Three

@@ -153,12 +153,25 @@ module lia_clct_input
   );
 
 `ifndef SYNTHESIS
+  // checks of the previous cycle need reset high in both cycles, because the values sampled at
+  // the first edge with reset high still predate the reset
+  logic live_r;
+  logic live;
+
+  assign live = i_rst_n && live_r;
+
+  always_ff @(posedge i_clk) begin
+    live_r <= i_rst_n;
+  end
+
   a_clear_in_phase0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_automask_clear != '0) |-> (i_phase
       == '0));
 
   a_cfeb_cfg_at_bx_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_phase != '0) |-> $stable(i_cfeb_cfg));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live && (i_phase != '0) |-> $stable(
+      i_cfeb_cfg
+  ));
 `endif
 
 endmodule

@@ -85,8 +85,19 @@ module lia_clct_input_persist
   end
 
 `ifndef SYNTHESIS
+  // checks of the previous cycle need reset high in both cycles, because the values sampled at
+  // the first edge with reset high still predate the reset
+  logic live_r;
+  logic live;
+
+  assign live = i_rst_n && live_r;
+
+  always_ff @(posedge i_clk) begin
+    live_r <= i_rst_n;
+  end
+
   a_persist_changes_in_phase5 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_persist != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live && (o_persist != $past(
       o_persist
   )) |-> (i_phase == PHASE_W'(5)));
 

@@ -108,6 +108,17 @@ module lia_clct_input_sample
   assign o_transitions = transitions_r;
 
 `ifndef SYNTHESIS
+  // checks of the previous cycle need reset high in both cycles, because the values sampled at
+  // the first edge with reset high still predate the reset
+  logic live_r;
+  logic live;
+
+  assign live = i_rst_n && live_r;
+
+  always_ff @(posedge i_clk) begin
+    live_r <= i_rst_n;
+  end
+
   a_transitions_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(transitions_r));
 
@@ -118,7 +129,7 @@ module lia_clct_input_sample
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (real_r & (real_r + STAGES'(1))) == '0);
 
   a_delay_shift_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (delay_r != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live && (delay_r != $past(
       delay_r
   )) |-> (i_phase == PHASE_W'(3)));
 `endif

@@ -103,6 +103,17 @@ module lia_clct_triad
   assign o_triads = triads_r;
 
 `ifndef SYNTHESIS
+  // checks of the previous cycle need reset high in both cycles, because the values sampled at
+  // the first edge with reset high still predate the reset
+  logic live_r;
+  logic live;
+
+  assign live = i_rst_n && live_r;
+
+  always_ff @(posedge i_clk) begin
+    live_r <= i_rst_n;
+  end
+
   logic [WIDTH-1:0] enter_done;
   logic [WIDTH-1:0] enter_strip;
   logic [WIDTH-1:0] enter_start;
@@ -139,8 +150,7 @@ module lia_clct_triad
       == '0);
 
   a_start_is_real_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) decode |-> (enter_start & ~start_ok)
-      == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decode |-> (enter_start & ~start_ok) == '0);
 
   a_release_after_two_real_zeros :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decode |-> (release_hold & ~release_ok)
@@ -150,14 +160,14 @@ module lia_clct_triad
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (decode && !i_real) |-> (not_held == '0));
 
   a_state_changes_at_decode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live && (state_r != $past(
       state_r
   )) |-> ($past(
       i_phase
   ) == DECODE_PHASE));
 
   a_triads_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (triads_r != '0) |-> ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live && (triads_r != '0) |-> ($past(
       i_phase
   ) == COUNT_PHASE));
 `endif

@@ -558,7 +558,8 @@ module tb_clct_input;
     model_reset();
     persist_hold  = '0;
     current.clear = '0;
-    for (int i = 0; i < reset_cycles; i++) begin
+    // reset takes effect in the cycle of the call, so one cycle fewer follows
+    for (int i = 1; i < reset_cycles; i++) begin
       @(negedge clk);
       rst_n = 1'b0;
       phase = PHASE_W'($urandom_range(7));
@@ -685,14 +686,14 @@ module tb_clct_input;
           fail($sformatf(
                "%0d persisted hits of the stuck CFEB off the last half-strip", wrong_half_strips));
       end
-      "resets": begin
+      "resets", "short_resets": begin
         knobs.num_bx = 300;
         for (int i = 0; i < 4; i++) begin
           for (int f = 0; f < NUM_CFEBS; f++) begin
             current.cfeb[f].sample_phase = PHASE_W'($urandom_range(7));
             current.cfeb[f].bx_delay = 3'($urandom_range(7));
           end
-          run_segment(1 + $urandom_range(5));
+          run_segment((selected == "short_resets") ? 1 : 2 + $urandom_range(5));
         end
       end
       default: fail("unknown test");

@@ -5,5 +5,6 @@
 ../rtl/lia_pkg.sv
 -y ../rtl
 +libext+.sv
+common/lia_ref_fast_pkg.sv
 model/lia_ref_pkg.sv
 unit/tb_pattern.sv

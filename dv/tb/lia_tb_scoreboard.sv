@@ -469,15 +469,17 @@ module lia_tb_scoreboard
 
       // models
       fast.step(t, i_bx0, i_bc_reset, i_l1a, i_resync, i_test_pulse);
+      if (phase == 0 && bx >= 1) begin
+        lia_ref_bx_t rec;
+        if (!fast.get_bx(bx - 1, rec)) fail($sformatf("fast model has no record of BX %0d", bx - 1));
+        records[bx-1] = rec;
+        trigger.set_bx(bx - 1, rec.bxn, rec.test_pulse);
+        if (records.exists(bx - 2049)) records.delete(bx - 2049);
+      end
       pins = '0;
       pins[NUM_CHANNELS-1:0] = i_wire;
       trigger.step(t, pins);
       if (phase == 7) begin
-        lia_ref_bx_t rec;
-        if (!fast.get_bx(bx, rec)) fail($sformatf("fast model has no record of BX %0d", bx));
-        records[bx] = rec;
-        trigger.set_bx(bx, rec.bxn, rec.test_pulse);
-        if (records.exists(bx - 2048)) records.delete(bx - 2048);
         while (readout_next <= bx - READOUT_LAG) begin
           step_readout(readout_next);
           readout_next++;

@@ -10,11 +10,11 @@ TB_FILELISTS := --filelist tb_alct=dv/tb_alct.f --filelist tb_pattern=dv/tb_patt
 	--filelist tb_match=dv/tb_match.f --filelist tb_crc=dv/tb_match.f \
 	--filelist tb_clct=dv/tb_clct.f --filelist tb_clct_input=dv/clct/tb_clct_input.f \
 	--filelist tb_clct_pattern=dv/clct/tb_clct_pattern.f \
-	--filelist tb_clct_ghost_sort=dv/clct/tb_clct_ghost_sort.f
+	--filelist tb_clct_ghost_sort=dv/clct/tb_clct_ghost_sort.f \
+	--filelist tb_clct_ref_selftest=dv/clct/model/tb_clct_ref_selftest.f
 TB_DUTS := --dut tb_alct=lia_alct --dut tb_pattern=lia_pattern --dut tb_match=lia_match --dut tb_crc=tb_crc \
 	--dut tb_clct=lia_clct --dut tb_clct_input=lia_clct_input --dut tb_clct_pattern=lia_clct_pattern \
-	--dut tb_clct_ghost_sort=lia_clct_ghost_sort
-CLCT_UNIT_LISTS := $(sort $(wildcard dv/clct/*.lst))
+	--dut tb_clct_ghost_sort=lia_clct_ghost_sort --dut tb_clct_ref_selftest=tb_clct_ref_selftest
 ONLY ?=
 
 .PHONY: all lint lint-verilator lint-slang test elab targets clean
@@ -61,10 +61,10 @@ test:
 	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/run_tests.py --build $(BUILD)/test \
 	  --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) --only '$(ONLY)'
 
-# the cathode block alone: its top-level tests from the common list and its unit test lists
+# the cathode block alone: its top-level, unit and model tests from the common list
 test-clct:
 	mkdir -p $(BUILD)/test-clct
-	{ grep -E '^tb_clct' dv/tests/tests.lst; cat $(CLCT_UNIT_LISTS); } > $(BUILD)/test-clct/tests.lst
+	grep -E '^tb_clct' dv/tests/tests.lst > $(BUILD)/test-clct/tests.lst
 	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/run_tests.py --build $(BUILD)/test-clct \
 	  --list $(BUILD)/test-clct/tests.lst --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) --only '$(ONLY)'
 

@@ -12,14 +12,32 @@ import re
 import subprocess
 import sys
 
-UNITS = {
-    "fast": ["lia_fast"],
-    "input": ["lia_input"],
-    "pattern": ["lia_pattern"],
-    "ghost_sort": ["lia_ghost", "lia_sort"],
-    "match": ["lia_ring", "lia_match", "lia_derand"],
-    "readout": ["lia_readout", "lia_crc"],
-    "cfg": ["lia_cfg", "lia_tap", "lia_spy"],
+# units of each block by file-name prefix; the anode list is the one of the first draw
+BLOCKS = {
+    "alct": {
+        "units": {
+            "fast": ["lia_fast"],
+            "input": ["lia_input"],
+            "pattern": ["lia_pattern"],
+            "ghost_sort": ["lia_ghost", "lia_sort"],
+            "match": ["lia_ring", "lia_match", "lia_derand"],
+            "readout": ["lia_readout", "lia_crc"],
+            "cfg": ["lia_cfg", "lia_tap", "lia_spy"],
+        },
+        "per_unit": 2,
+        "extra": 1,
+    },
+    # the cathode's own files only; lia_clct_pkg and lia_clct_reg_pkg hold no logic
+    "clct": {
+        "units": {
+            "clct_input": ["lia_clct_input", "lia_clct_triad"],
+            "clct_pattern": ["lia_clct_pattern"],
+            "clct_ghost_sort": ["lia_clct_ghost_sort"],
+            "clct_cfg": ["lia_clct_cfg"],
+        },
+        "per_unit": 3,
+        "extra": 3,
+    },
 }
 
 # fixed operator list, tried in this order; the first that applies is used
@@ -114,10 +132,15 @@ def main():
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", type=int, default=2026)
-    parser.add_argument("--per-unit", type=int, default=2, help="lines of each class per unit")
-    parser.add_argument("--extra", type=int, default=1, help="further lines of each class from all units")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="alct")
+    parser.add_argument("--per-unit", type=int, help="lines of each class per unit, the block's own by default")
+    parser.add_argument("--extra", type=int, help="further lines of each class from all units of the block")
     parser.add_argument("--tests", default="dv/mutants/unit_tests.txt")
     options = parser.parse_args()
+    block = BLOCKS[options.block]
+    units = block["units"]
+    per_unit = block["per_unit"] if options.per_unit is None else options.per_unit
+    extra = block["extra"] if options.extra is None else options.extra
 
     tests = {}
     with open(options.tests) as handle:
@@ -136,7 +159,7 @@ def main():
     next_id = len(existing) + 1
 
     pool = {}
-    for unit, prefixes in UNITS.items():
+    for unit, prefixes in units.items():
         for name in sorted(os.listdir(options.rtl)):
             if name.endswith(".sv") and any(name.startswith(p) for p in prefixes):
                 for path, number, kind in eligible_lines(os.path.join(options.rtl, name)):
@@ -144,9 +167,9 @@ def main():
                         pool.setdefault((unit, kind), []).append(f"{path}:{number}")
 
     drawn = []
-    for unit in UNITS:
+    for unit in units:
         for kind in ("control", "data"):
-            for item in shuf(pool.get((unit, kind), []), options.per_unit, f"{options.seed}-{unit}-{kind}"):
+            for item in shuf(pool.get((unit, kind), []), per_unit, f"{options.seed}-{unit}-{kind}"):
                 drawn.append((unit, kind, item))
     for kind in ("control", "data"):
         rest = [
@@ -156,7 +179,7 @@ def main():
             for item in items
             if (unit, kind, item) not in drawn
         ]
-        for entry in shuf(rest, options.extra, f"{options.seed}-all-{kind}"):
+        for entry in shuf(rest, extra, f"{options.seed}-all-{kind}"):
             unit, item = entry.split("|", 1)
             drawn.append((unit, kind, item))
 

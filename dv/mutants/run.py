@@ -67,8 +67,11 @@ def run_mutant(row, root, build, template, runs, filelists, duts, timeout):
     copy = prepare(row, root, build)
     if copy is None:
         return row["id"], "line gone", ""
-    top, _, pattern = row["test"].partition(":")
-    selected = [r for r in runs if r[0] == top and re.search(pattern, r[1])]
+    selected = []
+    # several top:regex terms, separated by spaces, run in the order given
+    for term in row["test"].split():
+        top, _, pattern = term.partition(":")
+        selected += [r for r in runs if r[0] == top and re.search(pattern, r[1]) and r not in selected]
     if not selected:
         return row["id"], "no test", row["test"]
     built = False
@@ -134,12 +137,14 @@ def main():
     survivors = [i for i, s in results.items() if s == "survived"]
     equivalent = [i for i in survivors if i in proved]
     unwaived = [i for i in survivors if i not in proved and i not in waivers]
+    # a row whose tests select nothing has not been checked at all
+    unwaived += [i for i, s in results.items() if s == "no test"]
     for ident in survivors:
         if ident in proved:
             print(f"{ident} proved equivalent: {proved[ident]}")
         elif ident in waivers:
             print(f"{ident} survived, waived: {waivers[ident]}")
-    other = len(results) - killed - len(survivors)
+    other = sum(1 for s in results.values() if s in ("not built", "line gone"))
     print(f"{other} mutants did not build or lost their line")
     print(f"{killed + len(equivalent)} passed, {len(unwaived)} failed")
     return 1 if unwaived else 0

@@ -162,8 +162,15 @@ module lia_input_automask
   assign o_newly_masked = total_count_r;
 
 `ifndef SYNTHESIS
+  // the previous cycle must be out of reset too, or a one-cycle reset reads as a clear
+  logic live_q;
+
+  always_ff @(posedge i_clk) begin
+    live_q <= i_rst_n;
+  end
+
   a_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_q |-> (($past(
       automask
   ) & ~automask & ~$past(
       i_clear

@@ -14,7 +14,7 @@ import shutil
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-from run_tests import read_list, run_one  # noqa: E402
+from run_tests import read_known, read_list, run_one  # noqa: E402
 
 TEST_LINE = re.compile(r"^TEST \S+ (PASSED|FAILED)", re.M)
 
@@ -99,6 +99,7 @@ def main():
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--proved", default="dv/mutants/proved.txt")
     parser.add_argument("--list", default="dv/tests/tests.lst")
+    parser.add_argument("--known", default="dv/tests/known_issues.lst")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--filelist", action="append", default=[])
     parser.add_argument("--dut", action="append", default=[])
@@ -115,7 +116,9 @@ def main():
     os.makedirs(build, exist_ok=True)
     filelists = dict(item.split("=", 1) for item in options.filelist)
     duts = dict(item.split("=", 1) for item in options.dut)
-    runs = read_list(options.list)
+    # a listed known issue fails without any mutant, so its failure kills nothing
+    known = read_known(options.known)
+    runs = [r for r in read_list(options.list) if r[1] not in known]
     rows = [r for r in read_table(options.table) if re.search(options.units, r["unit"])]
     waivers = read_waivers(options.waivers)
     proved = read_waivers(options.proved)

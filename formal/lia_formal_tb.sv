@@ -4,7 +4,6 @@ module lia_formal_tb;
 
   logic         clk;
   logic         rst_n;
-  logic         triad_rst_n;
   logic [127:0] stim;
 
   // traffic seen, so that a quiet harness fails
@@ -29,7 +28,7 @@ module lia_formal_tb;
 
   // decoder outputs hold between steps, so each hit is counted at the step after it
   always @(posedge clk) begin
-    if (triad_rst_n && u_clct_triad.step) begin
+    if (rst_n && u_clct_triad.step) begin
       triad_hits  <= triad_hits + $countones(u_clct_triad.done);
       triad_holds <= triad_holds + int'(u_clct_triad.hold);
     end
@@ -54,11 +53,9 @@ module lia_formal_tb;
     small_lost = 0;
     small_drained = 0;
     rst_n = 1'b0;
-    triad_rst_n = 1'b0;
     stim = {$urandom, $urandom, $urandom, $urandom};
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    triad_rst_n = 1'b1;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       strobes += int'(u_fast_strobe.accept);
@@ -132,11 +129,9 @@ module lia_formal_tb;
       .i_stim (stim)
   );
 
-  // the decoder's own state-change check misfires in the cycle after a reset released mid-run, so
-  // its harness is reset only at the start
   lia_clct_triad_check u_clct_triad (
       .i_clk  (clk),
-      .i_rst_n(triad_rst_n),
+      .i_rst_n(rst_n),
       .i_stim (stim)
   );
 

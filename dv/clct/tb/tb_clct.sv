@@ -176,6 +176,7 @@ lia_clct_tb_frontend front;
   end
 
   `include "tests_clct.svh"
+  `include "lia_clct_tb_cover.svh"
 
   initial begin
     automatic int seed = 1;

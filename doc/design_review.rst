@@ -124,3 +124,54 @@ the findings R-13 to R-16, which were settled while the units were built.
      - medium
      - A map word after the header marks the bins that have an LCT word.
      - ``tb_alct readout_orbit_wrap``
+
+Cathode pattern finder
+----------------------
+
+The plan of the cathode pattern finder was reviewed in the same way by one reviewer who saw the
+requirements, the anode plan and the cathode plan. No fault was found in ordinary operation or in the
+budgets (latency with K of 5 or 6, the best-two tree over 224 keys, logic depth per stage, about 40,000
+flops, the noise rate and the expected efficiency). The three findings below are at mode changes. A
+fourth finding, CR-4, came up while the decoder was specified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - CR-1
+     - A line sends the triad 1, 0, 1 in aligned BX 100 to 102 and the BX delay goes from 2 to 3 at
+       BX 101, so bit 100 is repeated. The decoder sees 1, 1, 0, emits the wrong half-strip dated 100 and
+       then a phantom triad built from the last bit. A dropped bit, or reset released in mid-triad, breaks
+       the framing in the same way.
+     - medium
+     - After reset and a change of BX delay, sample phase or enable, the CFEB's decoders are held until
+       their line shows two 0 bits in a row.
+     - ``tb_clct clct_cr1_delay``, ``clct_cr1_reset``; the formal proof of the triad decoder
+   * - CR-2
+     - A CFEB is enabled at the start of BX 200 and one of its lines started a triad in BX 199. The enable
+       is checked on the decoded hit in BX 201, finds the CFEB enabled, and the hit dated 199 turns a
+       nearby three-layer track into a CLCT. Clearing a mask bit does the same.
+     - medium
+     - The mask and enable in effect in the aligned BX of the start bit are taken with it and gate the
+       emitted hit. Setting a mask still clears the line's one-shots at once.
+     - ``tb_clct clct_cr2_enable``; the masked-line invariant of every ``tb_clct`` test
+   * - CR-3
+     - Key 100 pre-triggers in BX 297 and is sent at 299 with a drift delay of 2. The delay becomes 4 at
+       BX 300, the tap reads the entry of 297 again at 301 and a second CLCT with the same BXN leaves.
+       Lowering the delay from 4 to 2 skips the entries of 296 and 297 without a count.
+     - medium
+     - The drift delay line is a ring addressed by BX and cleared when read, so a pre-trigger is validated
+       at most once. Lost pre-triggers are counted, and the specification lists which are lost.
+     - ``tb_clct clct_cr3_drift``, ``tb_clct_pattern drift_changes``; the formal proof of the drift ring
+   * - CR-4
+     - A sample phase change takes effect in BX k on a CFEB with a BX delay of 2. Holding from aligned bit
+       k - 1 releases the decoders on two bits still taken with the old phase, and the next triad is built
+       from bits of both phases.
+     - medium
+     - A phase change holds the decoders from aligned bit k + D, the first bit taken with the new phase.
+     - ``tb_clct clct_cr1_delay``, ``tb_clct_input settings``

@@ -135,12 +135,14 @@ def main():
     parser.add_argument("--block", choices=sorted(BLOCKS), default="alct")
     parser.add_argument("--per-unit", type=int, help="lines of each class per unit, the block's own by default")
     parser.add_argument("--extra", type=int, help="further lines of each class from all units of the block")
+    parser.add_argument("--kind", choices=["control", "data", "both"], default="both", help="class of the lines drawn")
     parser.add_argument("--tests", default="dv/mutants/unit_tests.txt")
     options = parser.parse_args()
     block = BLOCKS[options.block]
     units = block["units"]
     per_unit = block["per_unit"] if options.per_unit is None else options.per_unit
     extra = block["extra"] if options.extra is None else options.extra
+    kinds = ("control", "data") if options.kind == "both" else (options.kind,)
 
     tests = {}
     with open(options.tests) as handle:
@@ -156,7 +158,8 @@ def main():
         with open(options.table) as handle:
             existing = [line.rstrip("\n") for line in handle if line.strip() and not line.startswith(("#", "id\t"))]
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing}
-    next_id = len(existing) + 1
+    # rows that did not build have left the table, so number on from the highest id
+    next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
 
     pool = {}
     for unit, prefixes in units.items():
@@ -168,10 +171,10 @@ def main():
 
     drawn = []
     for unit in units:
-        for kind in ("control", "data"):
+        for kind in kinds:
             for item in shuf(pool.get((unit, kind), []), per_unit, f"{options.seed}-{unit}-{kind}"):
                 drawn.append((unit, kind, item))
-    for kind in ("control", "data"):
+    for kind in kinds:
         rest = [
             f"{unit}|{item}"
             for (unit, k), items in pool.items()

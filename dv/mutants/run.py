@@ -40,12 +40,17 @@ def read_waivers(path):
     return waivers
 
 
-def prepare(row, root, build):
-    copy = os.path.join(build, row["id"])
+def copy_tree(root, copy):
     shutil.rmtree(copy, ignore_errors=True)
-    for folder in ("rtl", "dv"):
+    # the header tests read the register headers of sw
+    for folder in ("rtl", "dv", "sw"):
         shutil.copytree(os.path.join(root, folder), os.path.join(copy, folder))
     os.makedirs(os.path.join(copy, "logs"))
+
+
+def prepare(row, root, build):
+    copy = os.path.join(build, row["id"])
+    copy_tree(root, copy)
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
@@ -63,34 +68,39 @@ def prepare(row, root, build):
     return copy
 
 
+def run_in(copy, template, filelists, duts, run, timeout):
+    top_name, test, seed, args = run
+    cwd = os.getcwd()
+    os.chdir(copy)
+    try:
+        name, status, _, _, _ = run_one(
+            template, filelists, duts, os.path.join(copy, "logs"), top_name, test, seed, list(args), timeout
+        )
+    finally:
+        os.chdir(cwd)
+    with open(os.path.join(copy, "logs", f"{top_name}.{name}.log")) as handle:
+        ran = TEST_LINE.search(handle.read()) is not None
+    return status, ran
+
+
 def run_mutant(row, root, build, template, runs, filelists, duts, timeout):
     copy = prepare(row, root, build)
     if copy is None:
-        return row["id"], "line gone", ""
+        return row["id"], "line gone", "", None
     selected = []
     # several top:regex terms, separated by spaces, run in the order given
     for term in row["test"].split():
         top, _, pattern = term.partition(":")
         selected += [r for r in runs if r[0] == top and re.search(pattern, r[1]) and r not in selected]
     if not selected:
-        return row["id"], "no test", row["test"]
+        return row["id"], "no test", row["test"], None
     built = False
-    cwd = os.getcwd()
-    for top_name, test, seed, args in selected:
-        os.chdir(copy)
-        try:
-            name, status, reason, _, _ = run_one(
-                template, filelists, duts, os.path.join(copy, "logs"), top_name, test, seed, args, timeout
-            )
-        finally:
-            os.chdir(cwd)
-        log = os.path.join(copy, "logs", f"{top_name}.{name}.log")
-        with open(log) as handle:
-            ran = TEST_LINE.search(handle.read()) is not None
+    for run in selected:
+        status, ran = run_in(copy, template, filelists, duts, run, timeout)
         built = built or ran
         if status == "FAILED" and ran:
-            return row["id"], "killed", f"{top_name} {name}"
-    return row["id"], "survived" if built else "not built", ""
+            return row["id"], "killed", f"{run[0]} {run[1]}.s{run[2]}", (*run[:3], tuple(run[3]))
+    return row["id"], "survived" if built else "not built", "", None
 
 
 def main():
@@ -131,17 +141,31 @@ def main():
             pool.submit(run_mutant, row, root, build, template, runs, filelists, duts, options.timeout)
             for row in rows
         ]
+        killers = {}
         for job in jobs:
-            ident, status, detail = job.result()
+            ident, status, detail, run = job.result()
             results[ident] = status
+            if run is not None:
+                killers.setdefault(run, []).append(ident)
             print(f"{ident} {status} {detail}".rstrip(), flush=True)
+
+        # a kill counts only if the same run passes on an unmutated copy
+        pristine = os.path.join(build, "unmutated")
+        copy_tree(root, pristine)
+        checks = {run: pool.submit(run_in, pristine, template, filelists, duts, run, options.timeout) for run in killers}
+        for run, job in checks.items():
+            status, ran = job.result()
+            if status != "PASSED" or not ran:
+                for ident in killers[run]:
+                    results[ident] = "false kill"
+                    print(f"{ident} false kill: {run[0]} {run[1]}.s{run[2]} fails on the unmutated copy too")
 
     killed = sum(1 for s in results.values() if s == "killed")
     survivors = [i for i, s in results.items() if s == "survived"]
     equivalent = [i for i in survivors if i in proved]
     unwaived = [i for i in survivors if i not in proved and i not in waivers]
-    # a row whose tests select nothing has not been checked at all
-    unwaived += [i for i, s in results.items() if s == "no test"]
+    # a row whose tests select nothing, or whose killing test fails unmutated, is not checked
+    unwaived += [i for i, s in results.items() if s in ("no test", "false kill")]
     for ident in survivors:
         if ident in proved:
             print(f"{ident} proved equivalent: {proved[ident]}")

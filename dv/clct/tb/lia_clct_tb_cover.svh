@@ -252,3 +252,5 @@ ghost_pair_same_bx :
 cover property (@(posedge clk) cover_ghost_same_bx);
 ghost_pair_next_bx :
 cover property (@(posedge clk) cover_ghost_next_bx);
+
+`include "tests_clct_cover.svh"

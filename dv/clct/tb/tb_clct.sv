@@ -183,7 +183,8 @@ lia_clct_tb_frontend front;
     void'($value$plusargs("TEST=%s", test_name));
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
-    run_test(test_name);
+    if (test_name.substr(0, 10) == "clct_cover_") run_cover_test(test_name);
+    else run_test(test_name);
   end
 
 endmodule

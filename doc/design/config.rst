@@ -24,7 +24,8 @@ the unit spends its pipeline registers on timing rather than throughput. The add
 TAP
 ---
 
-TCK, TMS, TDI and TRST_N pass one ``lia_sync``, so all four are seen with the same delay. A rising TCK edge
+``lia_tap`` takes its IDCODE as a parameter, here ``LIA_IDCODE`` of ``lia_reg_pkg``. TCK, TMS, TDI and
+TRST_N pass one ``lia_sync``, so all four are seen with the same delay. A rising TCK edge
 is a cycle in which the synchronized TCK is high and was low the cycle before. The controller state, the
 shift registers and the shift count change on rising edges. Update-IR, Update-DR and TDO act on falling
 edges. A saturating count of the bits shifted since Capture decides whether an update commits, and a

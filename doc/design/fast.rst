@@ -2,7 +2,8 @@ Fast control and timing
 =======================
 
 The fast control unit (``lia_fast``) owns the time base of the block and turns the five
-asynchronous strobes, each through its own filter (``lia_fast_strobe``), into one record per BX.
+asynchronous strobes, each through its own filter (``lia_fast_strobe``), into one record per BX. It takes
+its settings as ``fast_cfg_t`` from ``lia_common_pkg``, so the cathode block uses the same unit.
 
 Time base
 ---------

@@ -58,6 +58,11 @@ channel is marked in the capture where its count steps from threshold-1 to the t
 
 The count of newly set bits is added in three registered stages (groups, slices, total).
 
+``lia_input_automask`` is the common automatic masking unit, also used by the cathode block on its
+comparator lines. Its parameters are the channel count (``NUM_CHANNELS``), the capture phase
+(``CAPTURE_PHASE``, 4 here) and the half-window loaded by reset (``HALF_WINDOW_DEFAULT``, 512 here, half
+the reset value of ``automask_window``).
+
 Storage
 -------
 

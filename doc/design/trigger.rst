@@ -47,6 +47,10 @@ other cycles.
 Ghost cancellation and sort
 ---------------------------
 
+``lia_ghost_sort`` is a thin user of the common units it shares with the cathode block. It passes the rank
+{valid, layers} with the accelerator bit as data to ``lia_ghost``, and ``lia_sort`` forms the sort rank and
+feeds the common best-two merge tree ``lia_best_two``.
+
 The survivor register is also the previous-BX state. The comparison of BX v reads it at the end of
 phase 2, one cycle before the survivors of BX v replace those of BX v-1.
 

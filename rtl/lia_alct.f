@@ -32,8 +32,11 @@ lia_readout_frames.sv
 lia_readout.sv
 lia_tap.sv
 lia_cfg_hold.sv
+lia_cfg_access.sv
+lia_cfg_upset.sv
 lia_cfg_regs.sv
 lia_cfg_counter.sv
+lia_cfg_clear.sv
 lia_cfg_counters.sv
 lia_cfg_read.sv
 lia_spy.sv

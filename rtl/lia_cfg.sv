@@ -47,9 +47,6 @@ module lia_cfg
   localparam int SLOT_W = $clog2(SPY_BX);
   localparam int WORD_W = 5;
 
-  logic wr_req;
-  logic [15:0] wr_addr;
-  logic [31:0] wr_data;
   logic rd_req;
   logic [15:0] rd_addr;
   logic rd_valid;
@@ -62,7 +59,7 @@ module lia_cfg
   cfg_t cfg;
   logic [31:0] scratch;
   logic upset;
-  logic upset_flag_r;
+  logic upset_flag;
   cmd_t cmd_r;
   logic clear_upset_r;
   logic [NUM_CHANNELS-1:0] automask_clear_r;
@@ -80,36 +77,25 @@ module lia_cfg
   logic spy_rd_valid;
   logic [31:0] spy_rd_data;
 
-  lia_tap #(
+  lia_cfg_access #(
       .IDCODE(LIA_IDCODE)
-  ) u_tap (
+  ) u_access (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_phase(i_phase),
       .i_tck(i_tck),
       .i_tms(i_tms),
       .i_tdi(i_tdi),
       .i_trst_n(i_trst_n),
       .o_tdo(o_tdo),
       .o_tdo_en(o_tdo_en),
-      .o_wr_req(wr_req),
-      .o_wr_addr(wr_addr),
-      .o_wr_data(wr_data),
+      .o_apply(apply),
+      .o_apply_addr(apply_addr),
+      .o_apply_data(apply_data),
       .o_rd_req(rd_req),
       .o_rd_addr(rd_addr),
       .i_rd_valid(rd_valid),
       .i_rd_data(rd_data)
-  );
-
-  lia_cfg_hold u_hold (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_phase(i_phase),
-      .i_wr_req(wr_req),
-      .i_wr_addr(wr_addr),
-      .i_wr_data(wr_data),
-      .o_apply(apply),
-      .o_addr(apply_addr),
-      .o_data(apply_data)
   );
 
   lia_cfg_regs #(
@@ -120,12 +106,14 @@ module lia_cfg
       .i_apply(apply),
       .i_addr(apply_addr),
       .i_data(apply_data),
+      .i_clear_upset(clear_upset_r),
       .o_cfg(cfg),
       .o_scratch(scratch),
       .o_hot_mask(o_hot_mask),
       .o_inject_pattern(o_inject_pattern),
       .o_phase_delay(o_phase_delay),
-      .o_upset(upset)
+      .o_upset(upset),
+      .o_upset_flag(upset_flag)
   );
 
   lia_cfg_counters u_counters (
@@ -166,17 +154,6 @@ module lia_cfg
     end
   end
 
-  // sticky upset flag, a correction in the cycle of the clear keeps it set
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      upset_flag_r <= 1'b0;
-    end else if (upset) begin
-      upset_flag_r <= 1'b1;
-    end else if (clear_upset_r) begin
-      upset_flag_r <= 1'b0;
-    end
-  end
-
   lia_spy #(
       .NUM_SLICES(NUM_SLICES)
   ) u_spy (
@@ -206,7 +183,7 @@ module lia_cfg
     status[LIA_STATUS_PENDING_SHIFT+:LIA_STATUS_PENDING_BITS] = i_pending;
     status[LIA_STATUS_BUSY_SHIFT] = i_busy;
     status[LIA_STATUS_BX0_ERROR_SHIFT] = i_bx_rec.bx0_error_flag;
-    status[LIA_STATUS_UPSET_SHIFT] = upset_flag_r;
+    status[LIA_STATUS_UPSET_SHIFT] = upset_flag;
     status[LIA_STATUS_SPY_ARMED_SHIFT] = spy_armed;
     status[LIA_STATUS_SPY_DONE_SHIFT] = spy_done;
 
@@ -246,15 +223,12 @@ module lia_cfg
   assign o_cfg = cfg;
   assign o_cmd = cmd_r;
   assign o_automask_clear = automask_clear_r;
-  assign o_upset_flag = upset_flag_r;
+  assign o_upset_flag = upset_flag;
 
 `ifndef SYNTHESIS
   a_commands_in_phase0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (|o_cmd || clear_upset_r || |o_automask_clear) |-> (i_phase == '0));
-
-  a_write_applied_at_bx_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) apply |=> (i_phase == '0));
 `endif
 
 endmodule

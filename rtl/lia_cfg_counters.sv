@@ -34,7 +34,6 @@ module lia_cfg_counters
   localparam int GLITCH = int'(LIA_REG_CNT_GLITCH[OFFSET_W-1:0]);
   localparam int TOO_WIDE = int'(LIA_REG_CNT_TOO_WIDE[OFFSET_W-1:0]);
 
-  logic [NUM_OFFSETS-1:0] clear;
   logic pretrig_r;
   logic [1:0] lcts_r;
   logic l1a_r;
@@ -51,10 +50,6 @@ module lia_cfg_counters
   logic [NUM_STROBES-1:0] glitch_r;
   logic [NUM_STROBES-1:0] too_wide_r;
 
-  // A correction reaches its counter three cycles after it happens, so the clear of CNT_UPSET is
-  // delayed alike and removes exactly the corrections up to and including the cycle of the write.
-  localparam int UPSET_DELAY = 3;
-  logic [UPSET_DELAY-1:0] upset_clear_r;
   // offsets without a counter leave their clears unread
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_OFFSETS-1:0] counter_clear;
@@ -89,26 +84,17 @@ module lia_cfg_counters
     end
   end
 
-  // clear by any write to the counter's address
-  always_comb begin
-    clear = '0;
-    if (i_apply && (i_addr[15:OFFSET_W] == LIA_REG_CNT_PRETRIG[15:OFFSET_W])) begin
-      clear[i_addr[OFFSET_W-1:0]] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      upset_clear_r <= '0;
-    end else begin
-      upset_clear_r <= {upset_clear_r[UPSET_DELAY-2:0], clear[UPSET]};
-    end
-  end
-
-  always_comb begin
-    counter_clear = clear;
-    counter_clear[UPSET] = upset_clear_r[UPSET_DELAY-1];
-  end
+  lia_cfg_clear #(
+      .OFFSET_W(OFFSET_W),
+      .BASE(LIA_REG_CNT_PRETRIG),
+      .UPSET(UPSET)
+  ) u_clear (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_apply(i_apply),
+      .i_addr (i_addr),
+      .o_clear(counter_clear)
+  );
 
   // increments by address offset
   always_comb begin
@@ -144,10 +130,5 @@ module lia_cfg_counters
       assign o_counts[offset] = '0;
     end
   end
-
-`ifndef SYNTHESIS
-  a_clear_only_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |clear |-> i_apply);
-`endif
 
 endmodule

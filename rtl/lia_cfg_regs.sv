@@ -11,12 +11,14 @@ module lia_cfg_regs
     input  logic                         i_apply,
     input  logic [            15:0]      i_addr,
     input  logic [            31:0]      i_data,
+    input  logic                         i_clear_upset,
     output cfg_t                         o_cfg,
     output logic [            31:0]      o_scratch,
     output logic [NUM_CHANNELS-1:0]      o_hot_mask,
     output logic [NUM_CHANNELS-1:0]      o_inject_pattern,
     output logic [  NUM_GROUPS-1:0][2:0] o_phase_delay,
-    output logic                         o_upset
+    output logic                         o_upset,
+    output logic                         o_upset_flag
 );
 
   localparam int MASK_WORDS = NUM_CHANNELS / 32;
@@ -157,8 +159,6 @@ module lia_cfg_regs
 
   logic [NUM_REGS-1:0] load;
   logic [NUM_REGS-1:0] mismatch;
-  logic [NUM_REGS-1:0] correction_r;
-  logic upset_r;
 
   input_ctrl_t input_ctrl_d;
   input_ctrl_t input_ctrl_q;
@@ -546,18 +546,17 @@ module lia_cfg_regs
 
   assign o_phase_delay = delay_t'(delay_q);
 
-  // upset detection, registered twice to keep the wide or off the counter path
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      correction_r <= '0;
-      upset_r <= 1'b0;
-    end else begin
-      correction_r <= mismatch & ~load;
-      upset_r <= |correction_r;
-    end
-  end
-
-  assign o_upset = upset_r;
+  lia_cfg_upset #(
+      .NUM_REGS(NUM_REGS)
+  ) u_upset (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(load),
+      .i_mismatch(mismatch),
+      .i_clear(i_clear_upset),
+      .o_upset(o_upset),
+      .o_flag(o_upset_flag)
+  );
 
 `ifndef SYNTHESIS
   a_load_at_bx_end :

@@ -21,7 +21,10 @@ lia_best_two.sv
 lia_clct_ghost_sort.sv
 lia_tap.sv
 lia_cfg_hold.sv
+lia_cfg_access.sv
+lia_cfg_upset.sv
 lia_cfg_counter.sv
+lia_cfg_clear.sv
 lia_clct_cfg_regs.sv
 lia_clct_cfg_counters.sv
 lia_clct_cfg_read.sv

@@ -37,9 +37,6 @@ module lia_clct_cfg
   localparam int MASK_WORDS = (NUM_LINES + 31) / 32;
   localparam int COUNT_SHIFT = 7;
 
-  logic wr_req;
-  logic [15:0] wr_addr;
-  logic [31:0] wr_data;
   logic rd_req;
   logic [15:0] rd_addr;
   logic rd_valid;
@@ -51,42 +48,31 @@ module lia_clct_cfg
 
   logic [31:0] scratch;
   logic upset;
-  logic upset_flag_r;
+  logic upset_flag;
   logic clear_upset_r;
   logic [NUM_LINES-1:0] automask_clear_r;
   logic [(1<<COUNT_SHIFT)-1:0][31:0] counts;
   logic [31:0] status;
 
-  lia_tap #(
+  lia_cfg_access #(
       .IDCODE(LIA_CLCT_IDCODE)
-  ) u_tap (
+  ) u_access (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .i_phase(i_phase),
       .i_tck(i_tck),
       .i_tms(i_tms),
       .i_tdi(i_tdi),
       .i_trst_n(i_trst_n),
       .o_tdo(o_tdo),
       .o_tdo_en(o_tdo_en),
-      .o_wr_req(wr_req),
-      .o_wr_addr(wr_addr),
-      .o_wr_data(wr_data),
+      .o_apply(apply),
+      .o_apply_addr(apply_addr),
+      .o_apply_data(apply_data),
       .o_rd_req(rd_req),
       .o_rd_addr(rd_addr),
       .i_rd_valid(rd_valid),
       .i_rd_data(rd_data)
-  );
-
-  lia_cfg_hold u_hold (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_phase(i_phase),
-      .i_wr_req(wr_req),
-      .i_wr_addr(wr_addr),
-      .i_wr_data(wr_data),
-      .o_apply(apply),
-      .o_addr(apply_addr),
-      .o_data(apply_data)
   );
 
   lia_clct_cfg_regs #(
@@ -97,11 +83,13 @@ module lia_clct_cfg
       .i_apply(apply),
       .i_addr(apply_addr),
       .i_data(apply_data),
+      .i_clear_upset(clear_upset_r),
       .o_cfg(o_cfg),
       .o_cfeb_cfg(o_cfeb_cfg),
       .o_scratch(scratch),
       .o_hot_mask(o_hot_mask),
-      .o_upset(upset)
+      .o_upset(upset),
+      .o_upset_flag(upset_flag)
   );
 
   lia_clct_cfg_counters #(
@@ -143,17 +131,6 @@ module lia_clct_cfg
     end
   end
 
-  // sticky upset flag, a correction in the cycle of the clear keeps it set
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      upset_flag_r <= 1'b0;
-    end else if (upset) begin
-      upset_flag_r <= 1'b1;
-    end else if (clear_upset_r) begin
-      upset_flag_r <= 1'b0;
-    end
-  end
-
   // the bx0 error flag is the only field of the record read here
   /* verilator lint_off UNUSEDSIGNAL */
   bx_rec_t bx_rec;
@@ -164,7 +141,7 @@ module lia_clct_cfg
   always_comb begin
     status = '0;
     status[LIA_CLCT_STATUS_BX0_ERROR_SHIFT] = bx_rec.bx0_error_flag;
-    status[LIA_CLCT_STATUS_UPSET_SHIFT] = upset_flag_r;
+    status[LIA_CLCT_STATUS_UPSET_SHIFT] = upset_flag;
   end
 
   lia_clct_cfg_read #(
@@ -191,9 +168,6 @@ module lia_clct_cfg
   a_clears_in_phase0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (clear_upset_r || |o_automask_clear) |-> (i_phase == '0));
-
-  a_write_applied_at_bx_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) apply |=> (i_phase == '0));
 `endif
 
 endmodule

@@ -38,12 +38,10 @@ module lia_clct_cfg_counters
   localparam int TRIADS_INC_W = 6;
   localparam int NUM_EVENTS = AUTOMASKED + 1;
 
-  // A correction reaches its counter three cycles after it happens, so the clear of CNT_UPSET is
-  // delayed alike and removes exactly the corrections up to and including the cycle of the write.
-  localparam int UPSET_DELAY = 3;
-
+  // offsets without a counter leave their clears unread
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_OFFSETS-1:0] clear;
-  logic [UPSET_DELAY-1:0] upset_clear_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_EVENTS-1:0] event_clear;
   logic [NUM_EVENTS-1:0][EVENT_INC_W-1:0] event_inc;
 
@@ -87,26 +85,21 @@ module lia_clct_cfg_counters
     end
   end
 
-  // clear by any write to the counter's address
-  always_comb begin
-    clear = '0;
-    if (i_apply && (i_addr[15:OFFSET_W] == LIA_CLCT_REG_CNT_PRETRIG[15:OFFSET_W])) begin
-      clear[i_addr[OFFSET_W-1:0]] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      upset_clear_r <= '0;
-    end else begin
-      upset_clear_r <= {upset_clear_r[UPSET_DELAY-2:0], clear[UPSET]};
-    end
-  end
+  lia_cfg_clear #(
+      .OFFSET_W(OFFSET_W),
+      .BASE(LIA_CLCT_REG_CNT_PRETRIG),
+      .UPSET(UPSET)
+  ) u_clear (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_apply(i_apply),
+      .i_addr (i_addr),
+      .o_clear(clear)
+  );
 
   // block event counters
   always_comb begin
     event_clear = clear[NUM_EVENTS-1:0];
-    event_clear[UPSET] = upset_clear_r[UPSET_DELAY-1];
 
     event_inc = '0;
     event_inc[PRETRIG] = EVENT_INC_W'(pretrig_r);
@@ -214,9 +207,6 @@ module lia_clct_cfg_counters
   end
 
 `ifndef SYNTHESIS
-  a_clear_only_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |clear |-> i_apply);
-
   for (genvar f = 0; f < NUM_CFEBS; f++) begin : g_assert_cfeb
     a_one_transition_phase :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_transitions[f]));

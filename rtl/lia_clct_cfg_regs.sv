@@ -12,11 +12,13 @@ module lia_clct_cfg_regs
     input  logic                      i_apply,
     input  logic      [         15:0] i_addr,
     input  logic      [         31:0] i_data,
+    input  logic                      i_clear_upset,
     output clct_cfg_t                 o_cfg,
     output cfeb_cfg_t [NUM_CFEBS-1:0] o_cfeb_cfg,
     output logic      [         31:0] o_scratch,
     output logic      [NUM_LINES-1:0] o_hot_mask,
-    output logic                      o_upset
+    output logic                      o_upset,
+    output logic                      o_upset_flag
 );
 
   // instance index of every triplicated register
@@ -82,8 +84,6 @@ module lia_clct_cfg_regs
 
   logic [NUM_REGS-1:0] load;
   logic [NUM_REGS-1:0] mismatch;
-  logic [NUM_REGS-1:0] correction_r;
-  logic upset_r;
 
   logic [3:0] persistence_q;
   automask_ctrl_t automask_ctrl_d;
@@ -345,18 +345,17 @@ module lia_clct_cfg_regs
     o_cfg.fast.l1a_offset = '0;
   end
 
-  // upset detection, registered twice to keep the wide or off the counter path
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      correction_r <= '0;
-      upset_r <= 1'b0;
-    end else begin
-      correction_r <= mismatch & ~load;
-      upset_r <= |correction_r;
-    end
-  end
-
-  assign o_upset = upset_r;
+  lia_cfg_upset #(
+      .NUM_REGS(NUM_REGS)
+  ) u_upset (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(load),
+      .i_mismatch(mismatch),
+      .i_clear(i_clear_upset),
+      .o_upset(o_upset),
+      .o_flag(o_upset_flag)
+  );
 
 `ifndef SYNTHESIS
   a_load_on_apply :

@@ -1,0 +1,60 @@
+module lia_cfg_upset #(
+    parameter int NUM_REGS = 1
+) (
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic [NUM_REGS-1:0] i_load,
+    input  logic [NUM_REGS-1:0] i_mismatch,
+    input  logic                i_clear,
+    output logic                o_upset,
+    output logic                o_flag
+);
+
+  logic [NUM_REGS-1:0] correction_r;
+  logic upset_r;
+  logic upset_flag_r;
+
+  logic [NUM_REGS-1:0] load;
+  logic [NUM_REGS-1:0] mismatch;
+
+  assign load = i_load;
+  assign mismatch = i_mismatch;
+
+  // upset detection, registered twice to keep the wide or off the counter path
+  // A register being written is left out, because the write replaces all three copies.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      correction_r <= '0;
+      upset_r <= 1'b0;
+    end else begin
+      correction_r <= mismatch & ~load;
+      upset_r <= |correction_r;
+    end
+  end
+
+  // sticky upset flag, a correction in the cycle of the clear keeps it set
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upset_flag_r <= 1'b0;
+    end else if (upset_r) begin
+      upset_flag_r <= 1'b1;
+    end else if (i_clear) begin
+      upset_flag_r <= 1'b0;
+    end
+  end
+
+  assign o_upset = upset_r;
+  assign o_flag  = upset_flag_r;
+
+`ifndef SYNTHESIS
+  a_upset_from_correction :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upset |-> $past(|correction_r));
+
+  a_flag_set_by_upset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upset |=> o_flag);
+
+  a_flag_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_flag && !i_clear) |=> o_flag);
+`endif
+
+endmodule

@@ -136,23 +136,24 @@ def main():
         sys.exit("at most two mutants may be waived")
 
     results = {}
+    # a kill counts only if the same run passes on an unmutated copy; each such run starts at its first kill
+    pristine = os.path.join(build, "unmutated")
+    copy_tree(root, pristine)
     with concurrent.futures.ProcessPoolExecutor(options.jobs) as pool:
         jobs = [
             pool.submit(run_mutant, row, root, build, template, runs, filelists, duts, options.timeout)
             for row in rows
         ]
         killers = {}
-        for job in jobs:
+        checks = {}
+        for job in concurrent.futures.as_completed(jobs):
             ident, status, detail, run = job.result()
             results[ident] = status
+            print(f"{ident} {status} {detail}".rstrip(), flush=True)
             if run is not None:
                 killers.setdefault(run, []).append(ident)
-            print(f"{ident} {status} {detail}".rstrip(), flush=True)
-
-        # a kill counts only if the same run passes on an unmutated copy
-        pristine = os.path.join(build, "unmutated")
-        copy_tree(root, pristine)
-        checks = {run: pool.submit(run_in, pristine, template, filelists, duts, run, options.timeout) for run in killers}
+                if run not in checks:
+                    checks[run] = pool.submit(run_in, pristine, template, filelists, duts, run, options.timeout)
         for run, job in checks.items():
             status, ran = job.result()
             if status != "PASSED" or not ran:

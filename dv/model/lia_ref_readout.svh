@@ -219,7 +219,7 @@ class lia_ref_readout;
     events[ev.index] = w;
   endfunction
 
-  // H1 carries the chamber ID in effect when it is first presented on the link
+  // H1 carries the chamber ID that the caller takes from the span in which H1 is formed
   function void set_chamber_id(int index, bit [11:0] chamber_id);
     if (info[index].chamber_id == chamber_id && info[index].words.size() > 0) return;
     info[index].chamber_id = chamber_id;

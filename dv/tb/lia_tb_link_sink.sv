@@ -12,15 +12,21 @@ module lia_tb_link_sink (
   bit hold_after_head = 0;
   bit stop_before_head = 0;
   int head_cycle = -1;
+  bit stop_before_last = 0;
+  int last_cycle = -1;
   int errors = 0;
   int words = 0;
 
-  // events as received, the cycle of each last word and the cycle in which each H1 first showed
+  // events as received, the cycle of each last word and the cycles in which H0, H1 and T1 first showed
   bit [31:0] events[$][$];
   int done_cycles[$];
+  int h0_cycles[$];
   int h1_cycles[$];
+  int t1_cycles[$];
   bit [31:0] current[$];
+  int h0_cycle;
   int h1_cycle;
+  int t1_cycle;
 
   logic [31:0] held_data;
   logic held_last;
@@ -28,14 +34,18 @@ module lia_tb_link_sink (
 
   initial begin
     o_ready  = 0;
+    h0_cycle = -1;
     h1_cycle = -1;
+    t1_cycle = -1;
   end
 
   // drop a partly received event when the block is reset
   function automatic void restart();
     current.delete();
     held = 0;
+    h0_cycle = -1;
     h1_cycle = -1;
+    t1_cycle = -1;
   endfunction
 
   always @(posedge i_clk) begin
@@ -55,16 +65,22 @@ module lia_tb_link_sink (
         $display("ERROR link: word changed or withdrawn while stalled at cycle %0d", i_cycle);
       end
       held = 0;
+      if (i_valid === 1'b1 && current.size() == 0 && h0_cycle < 0) h0_cycle = i_cycle;
       if (i_valid === 1'b1 && current.size() == 1 && h1_cycle < 0) h1_cycle = i_cycle;
+      if (i_valid === 1'b1 && i_last === 1'b1 && t1_cycle < 0) t1_cycle = i_cycle;
       if (i_valid === 1'b1 && o_ready) begin
         current.push_back(i_data);
         words++;
         if (i_last === 1'b1) begin
           events.push_back(current);
           done_cycles.push_back(i_cycle);
+          h0_cycles.push_back(h0_cycle);
           h1_cycles.push_back(h1_cycle);
+          t1_cycles.push_back(t1_cycle);
           current.delete();
+          h0_cycle = -1;
           h1_cycle = -1;
+          t1_cycle = -1;
         end
       end else if (i_valid === 1'b1) begin
         held = 1;
@@ -72,9 +88,13 @@ module lia_tb_link_sink (
         held_last = i_last;
       end
     end
-    // a held link accepts H0 and then stalls on H1; a stopped one takes H0 only in head_cycle
+    // A held link accepts H0 and then stalls on H1. A link stopped before the head takes H0 only in
+    // head_cycle, and one stopped before the last word keeps a T1 that it did not take at once until
+    // last_cycle.
     if (hold_after_head && current.size() == 1) o_ready <= 1'b0;
     else if (stop_before_head && current.size() == 0) o_ready <= (i_cycle + 1 == head_cycle);
+    else if (stop_before_last && i_valid === 1'b1 && i_last === 1'b1 && !o_ready)
+      o_ready <= (i_cycle + 1 == last_cycle);
     else o_ready <= ($urandom_range(99, 0) < ready_percent);
   end
 

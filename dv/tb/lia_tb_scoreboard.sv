@@ -67,7 +67,11 @@ module lia_tb_scoreboard
   int upset_changes[$];
   int invariants_checked = 0;
   int notice_next = 0;
-  int h1_cycles[$];
+  int id_first[$];
+  int id_last[$];
+  int id_span_start = 0;
+  int id_span_events = 0;
+  int id_span_later = 0;
 
   // automatic mask for each BX, kept only where a bit is set
   bit [MAX_CHANNELS-1:0] automask_at[int];
@@ -130,7 +134,9 @@ module lia_tb_scoreboard
     last_write_cycle = -1;
     upset_changes.delete();
     trigger_changes.delete();
-    h1_cycles.delete();
+    id_first.delete();
+    id_last.delete();
+    id_span_start = 0;
     counter_base.delete();
   endfunction
 
@@ -385,36 +391,69 @@ module lia_tb_scoreboard
     end
   endfunction
 
+  // chamber IDs in effect at some cycle of the span in which H1 of event index is formed
+  function automatic void span_ids(int index, output bit [11:0] ids[$]);
+    ids.delete();
+    for (int bx = id_first[index] / 8; bx <= id_last[index] / 8; bx++) begin
+      bit [11:0] id = cfg_of(bx).cfg.chamber_id;
+      if (ids.size() == 0 || ids[$] != id) ids.push_back(id);
+    end
+  endfunction
+
+  function automatic int first_difference(bit [31:0] expected[$], bit [31:0] seen[$]);
+    for (int i = 0; i < expected.size() || i < seen.size(); i++) begin
+      if (i >= seen.size() || i >= expected.size() || seen[i] !== expected[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  // Any chamber ID in effect within the span is accepted, with its own CRC. Outside the span the
+  // ID is exact because the span then holds one ID.
   function automatic void compare_events();
     while (events_compared < dut_events.size() && events_compared < readout.events.size()) begin
       bit [31:0] expected[$];
       bit [31:0] seen[$] = dut_events[events_compared];
+      bit [11:0] ids[$];
+      int matched = -1;
+      int difference = 0;
       if (readout.events[events_compared].size() == 0) break;
-      readout.set_chamber_id(events_compared, cfg_of(h1_cycles[events_compared] / 8
-                             ).cfg.chamber_id);
-      expected = readout.events[events_compared];
-      for (int i = 0; i < expected.size() || i < seen.size(); i++) begin
-        if (i >= seen.size() || i >= expected.size() || seen[i] !== expected[i]) begin
-          fail($sformatf(
-               "event %0d word %0d: expected %08x, seen %08x (H1 first shown in cycle %0d)",
-               events_compared,
-               i,
-               (i < expected.size()) ? expected[i] : 32'hx,
-               (i < seen.size()) ? seen[i] : 32'hx,
-               h1_cycles[events_compared]
-               ));
-          break;
-        end
-        event_words_compared++;
+      span_ids(events_compared, ids);
+      for (int j = 0; j < ids.size() && matched < 0; j++) begin
+        readout.set_chamber_id(events_compared, ids[j]);
+        expected = readout.events[events_compared];
+        if (first_difference(expected, seen) < 0) matched = j;
+      end
+      if (ids.size() > 1) id_span_events++;
+      if (matched > 0) id_span_later++;
+      if (matched < 0) begin
+        readout.set_chamber_id(events_compared, ids[0]);
+        expected   = readout.events[events_compared];
+        difference = first_difference(expected, seen);
+        fail($sformatf(
+             "event %0d word %0d: expected %08x, seen %08x (%0d chamber IDs in cycles %0d to %0d)",
+             events_compared,
+             difference,
+             (difference < expected.size()) ? expected[difference] : 32'hx,
+             (difference < seen.size()) ? seen[difference] : 32'hx,
+             ids.size(),
+             id_first[events_compared],
+             id_last[events_compared]
+             ));
+      end else begin
+        event_words_compared += seen.size();
       end
       events_compared++;
     end
   endfunction
 
-  // an event received by the link sink, its last word in cycle at_cycle
-  function automatic void event_received(bit [31:0] words[$], int at_cycle, int h1_cycle);
+  // an event received by the link sink, with the cycles in which its H0 and T1 first showed and its
+  // last word was taken
+  function automatic void event_received(bit [31:0] words[$], int at_cycle, int h0_cycle,
+                                         int t1_cycle);
     dut_events.push_back(words);
-    h1_cycles.push_back(h1_cycle);
+    id_first.push_back(id_span_start);
+    id_last.push_back(h0_cycle - 1);
+    id_span_start = t1_cycle;
     readout.event_done(at_cycle);
     check_invariants();
   endfunction
@@ -471,7 +510,8 @@ module lia_tb_scoreboard
       fast.step(t, i_bx0, i_bc_reset, i_l1a, i_resync, i_test_pulse);
       if (phase == 0 && bx >= 1) begin
         lia_ref_bx_t rec;
-        if (!fast.get_bx(bx - 1, rec)) fail($sformatf("fast model has no record of BX %0d", bx - 1));
+        if (!fast.get_bx(bx - 1, rec))
+          fail($sformatf("fast model has no record of BX %0d", bx - 1));
         records[bx-1] = rec;
         trigger.set_bx(bx - 1, rec.bxn, rec.test_pulse);
         if (records.exists(bx - 2049)) records.delete(bx - 2049);

@@ -191,7 +191,7 @@ lia_tb_discriminator discriminator;
     if (!rst_n) events_taken = u_sink.events.size();
     while (events_taken < u_sink.events.size()) begin
       u_sb.event_received(u_sink.events[events_taken], u_sink.done_cycles[events_taken],
-                          u_sink.h1_cycles[events_taken]);
+                          u_sink.h0_cycles[events_taken], u_sink.t1_cycles[events_taken]);
       events_taken++;
     end
   end

@@ -267,8 +267,9 @@ task automatic test_cfg_change_readout();
   readout_end("cfg_change_readout", 150);
 endtask
 
-// chamber ID changed while events wait; in every other round H1 is held on the link across the
-// change, and in every third the link takes H0 so that H1 first shows a cycle or two off the change
+// Chamber ID changed while events wait. The rounds in turn leave the link alone, hold H1 across the
+// change, take H0 so that H1 first shows near the change, and hold the previous T1 so that H0 first
+// shows near the change.
 task automatic test_readout_chamber_id_change();
   bit [3:0] captured;
   bit [31:0] unused;
@@ -277,6 +278,8 @@ task automatic test_readout_chamber_id_change();
   int stalled = 0;
   int rounds = 0;
   int near[int];
+  int head_near[int];
+  int released = 0;
   int aims[8] = '{-2, -1, 0, 1, 2, 3, 4, 5};
   readout_wait_reset_done();
   chamber.noise_on = 1;
@@ -299,8 +302,8 @@ task automatic test_readout_chamber_id_change();
       u_jtag.scan_ir(lia_tb_jtag::IR_WRITE, captured);
       while (cycle / 8 < stop - 200) begin
         int previous = u_sb.last_write_bx;
-        int kind = rounds % 3;
-        int aim = aims[(rounds/3)%8];
+        int kind = rounds % 4;
+        int aim = aims[(rounds/4)%8];
         rounds++;
         u_jtag.wait_cycles($urandom_range(7, 0));
         if (kind == 2) u_sink.stop_before_head = 1;
@@ -329,6 +332,30 @@ task automatic test_readout_chamber_id_change();
             end
             u_sink.stop_before_head = 0;
             u_sink.head_cycle = -1;
+          end else if (kind == 3) begin
+            int landing;
+            int release_cycle;
+            int head = -1;
+            u_sink.stop_before_last = 1;
+            wait (u_sb.last_write_bx != previous);
+            landing = u_sb.last_write_bx;
+
+            // the next H0 shows five cycles after the held T1 is taken
+            release_cycle = 8 * landing + aim - 5;
+            if (release_cycle <= cycle + 1) release_cycle = cycle + 2;
+            u_sink.last_cycle = release_cycle;
+            while (cycle <= release_cycle) @(posedge clk);
+            u_sink.stop_before_last = 0;
+            u_sink.last_cycle = -1;
+            while (cycle < 8 * landing + 16) @(posedge clk);
+            foreach (u_sink.h0_cycles[i])
+            if (head < 0 && u_sink.h0_cycles[i] > release_cycle) head = u_sink.h0_cycles[i];
+            if (head < 0 && u_sink.h0_cycle > release_cycle) head = u_sink.h0_cycle;
+            if (u_sink.done_cycles.size() > 0 && u_sink.done_cycles[$] == release_cycle) released++;
+            if (head >= 0 && head - 8 * landing < 16) begin
+              int offset = head - 8 * landing;
+              head_near[offset] = head_near.exists(offset) ? head_near[offset] + 1 : 1;
+            end
           end
         join
       end
@@ -336,13 +363,21 @@ task automatic test_readout_chamber_id_change();
   join
   $display("FIGURE readout_chamber_id_change_writes %0d", rounds);
   $display("FIGURE readout_chamber_id_change_h1_stalled %0d", stalled);
+  $display("FIGURE readout_chamber_id_change_spans_with_change %0d", u_sb.id_span_events);
+  $display("FIGURE readout_chamber_id_change_later_id_taken %0d", u_sb.id_span_later);
   foreach (near[offset])
     $display("FIGURE readout_chamber_id_change_h1_at_%0d %0d", offset, near[offset]);
+  $display("FIGURE readout_chamber_id_change_t1_released %0d", released);
+  foreach (head_near[offset])
+    $display("FIGURE readout_chamber_id_change_h0_at_%0d %0d", offset, head_near[offset]);
   if (stalled < 3)
-    readout_fail($sformatf("H1 held across a change in %0d of %0d rounds", stalled, rounds / 3));
+    readout_fail($sformatf("H1 held across a change in %0d of %0d rounds", stalled, rounds / 4));
   for (int offset = -1; offset <= 2; offset++)
     if (!near.exists(offset))
       readout_fail($sformatf("no H1 first shown %0d cycles after a change", offset));
+  for (int offset = 0; offset <= 1; offset++)
+    if (!head_near.exists(offset))
+      readout_fail($sformatf("no H0 first shown %0d cycles after a change", offset));
   readout_end("readout_chamber_id_change", 60);
 endtask
 

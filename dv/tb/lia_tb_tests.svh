@@ -77,9 +77,10 @@ function automatic void strobe_at(int strobe, int bx, int phase = 0);
   strobes.nominal(strobe, bx, phase, min_width());
 endfunction
 
-// BXN the model predicts for a later BX when no strobe intervenes
+// BXN the model predicts for a later BX when no strobe intervenes; the record of the previous BX may
+// not be formed yet in phase 0, so the one before is used
 function automatic int predicted_bxn(int bx);
-  int last = current_bx() - 1;
+  int last = current_bx() - 2;
   int orbit = int'(u_sb.cfg.cfg.orbit_length);
   lia_ref_bx_t rec;
   void'(u_sb.fast.get_bx(last, rec));

@@ -410,6 +410,70 @@ task automatic test_fast_auto_resync_clear();
   finish_test(1, 1);
 endtask
 
+// a write aimed so that it takes effect in BX landing, at a random TCK phase
+task automatic change_write_at(int addr, bit [31:0] data, int landing);
+  int previous = u_sb.last_write_bx;
+  int start = 8 * landing - 5 - change_write_lead - $urandom_range(7, 0);
+  check(cycle < start, $sformatf("write for BX %0d cannot start in time", landing));
+  while (cycle < start) @(posedge clk);
+  u_jtag.reg_write(addr, data);
+  wait (u_sb.last_write_bx != previous);
+  check(u_sb.last_write_bx == landing, $sformatf(
+        "write in effect from BX %0d, aimed at %0d", u_sb.last_write_bx, landing));
+endtask
+
+// Orbit length shortened from 3564 while the BX counter is one below, at or above the new length
+// minus one, then a new BX counter offset with a BC reset in the BX before it takes effect. A track
+// in every BX, so the BXN of every LCT and event is checked against the model.
+task automatic test_fast_orbit_change();
+  int aims[4] = '{-1, 0, 1, 23};
+  int wrapped = 0;
+  bit done = 0;
+  chamber.noise_on = 1;
+  change_measure_lead();
+  fork
+    while (!done) traffic(1, 100, 6);
+    begin
+      for (int round = 0; round < 8; round++) begin
+        int length = 60 + 7 * round;
+        int landing;
+        lia_ref_bx_t rec;
+        int reset_bx;
+        write_reg(u_sb.regs.ADDR_ORBIT, 32'd3564);
+
+        // BXN of BX landing - 1 by the old length is length - 1 + aim, counted from a BC reset
+        landing  = current_bx() + 12 + (change_write_lead + 12) / 8;
+        reset_bx = landing - length - aims[round%4];
+        strobe_at(STROBE_BC_RESET, reset_bx, $urandom_range(7, 0));
+        change_write_at(u_sb.regs.ADDR_ORBIT, 32'(length), landing);
+        trig_wait_until(landing + 2);
+        check(u_sb.fast.get_bx(landing - 1, rec), $sformatf("no record of BX %0d", landing - 1));
+        if (aims[round%4] >= 1 && rec.bxn == 0) wrapped++;
+        wait_bx(2 * length);
+      end
+
+      // a BC reset of BX landing - 1 loads the offset in effect from BX landing
+      for (int round = 0; round < 4; round++) begin
+        int landing = current_bx() + 8 + (change_write_lead + 12) / 8;
+        int offset = 5 + 11 * round;
+        lia_ref_bx_t rec;
+        strobe_at(STROBE_BC_RESET, landing - 1, $urandom_range(7, 0));
+        change_write_at(u_sb.regs.ADDR_ORBIT, (32'(offset) << 16) | 32'd200, landing);
+        trig_wait_until(landing + 2);
+        void'(u_sb.fast.get_bx(landing - 1, rec));
+        check(rec.bxn == offset, $sformatf(
+              "model BXN %0d after a BC reset, offset %0d", rec.bxn, offset));
+        wait_bx(60);
+      end
+      done = 1;
+    end
+  join
+  $display("FIGURE fast_orbit_change_early_wraps %0d", wrapped);
+  check(wrapped == 4, $sformatf("model wrapped early in %0d of 4 rounds", wrapped));
+  drain(200);
+  finish_test(1, 1);
+endtask
+
 // SPY_STATUS after a capture, then every slot stored since the arm against the model's edges
 task automatic spy_check_rows(int armed_bx, int trigger_bx, int post, output int rows,
                               output int hits);
@@ -518,15 +582,11 @@ task automatic test_cfg_spy_bxn_match();
   finish_test(1, 0);
 endtask
 
-// orbit length changed with no track in flight, then the BX counter realigned by a BC reset
+// orbit length changed at a random TCK phase under traffic, the BX counter running on
 task automatic spy_set_orbit(int orbit);
   int landing;
-  chamber.noise_on = 0;
-  wait_bx(20);
   change_write(u_sb.regs.ADDR_ORBIT, 32'(orbit), landing);
-  strobe_at(STROBE_BC_RESET, current_bx() + 3, 0);
-  wait_bx(24);
-  chamber.noise_on = 1;
+  wait_bx(4);
 endtask
 
 // never trigger: still armed after LCTs and every BXN, then a BXN match ends the capture
@@ -596,6 +656,10 @@ task automatic changes_test(string name, output bit found);
     "cfg_spy_never":
     fork
       test_cfg_spy_never();
+    join
+    "fast_orbit_change":
+    fork
+      test_fast_orbit_change();
     join
     default: found = 0;
   endcase

@@ -89,6 +89,12 @@ after ``orbit_length - 1`` (a value at or above ``orbit_length - 1`` is followed
 BX ``m`` makes ``bxn(m) = bxn_offset``, and counting continues from there. An automatic resync does the
 same in the BX of the BX0 that causes it.
 
+The strobes of BX ``m`` are dated in BX ``m + 1``, and ``bxn(m)`` is formed then. The ``orbit_length``
+and ``bxn_offset`` that apply to BX ``m`` are therefore the values in effect during BX ``m + 1``. This
+holds for the return to 0, for the value a BC reset or an automatic resync of BX ``m`` loads, for the BX0
+check of BX ``m`` and for the orbit between the two BX0s of an automatic resync. A write that takes effect
+in BX ``m + 1`` already applies to ``bxn(m)``.
+
 Wire inputs and edge dating
 ---------------------------
 
@@ -300,8 +306,12 @@ L1A after reset or resync has the number ``l1a_offset``.
 With ``auto_resync`` set, a mismatching BX0 in BX ``m`` realigns the counter (``bxn(m) = bxn_offset``)
 when the previous BX0 came exactly ``orbit_length`` BX earlier and also mismatched. Any other mismatching
 BX0 only becomes the candidate for the next one. A matching BX0, a BC reset or a resync clears the
-candidate, and so does clearing ``auto_resync``. A single stray BX0 therefore changes no BXN, and a real
-slip is corrected one orbit later. Both BX0s of a realignment are counted as errors.
+candidate. A single stray BX0 therefore changes no BXN, and a real slip is corrected one orbit later. Both
+BX0s of a realignment are counted as errors.
+
+The ``auto_resync`` that applies to BX ``m`` is the value in effect during BX ``m + 1``. It decides whether
+a mismatching BX0 of BX ``m`` realigns the counter and whether it becomes the candidate. While it is clear
+no candidate is kept: a mismatching BX0 does not become one and a candidate kept before is dropped.
 
 Readout
 -------
@@ -354,8 +364,11 @@ Event format
      - 
    * - H1
      - ``{4'hB, 4'h0, chamber_id[11:0], bxn[11:0]}``
-     - ``bxn(l)`` of the L1A's BX, and the chamber ID in effect in the cycle in which H1 is first
-       presented (``o_daq_valid`` high with H1 on ``o_daq_data``)
+     - ``bxn(l)`` of the L1A's BX. H1 is formed when it enters the link's output pipeline, which is
+       internal. It carries the chamber ID in effect in one cycle between the cycle in which the previous
+       event's last word (T1) is first presented (cycle 0 for the first event after reset) and the cycle
+       before the event's own H0 is first presented. Which cycle is not specified, so a chamber ID that
+       changes within that span may appear in either form.
    * - H2
      - ``{4'hC, dump_mode[1:0], pre_bins[4:0], window[5:0], 11'h0, upset, bx0_error, lost, overflow}``
      - the values the event uses
@@ -670,5 +683,9 @@ Requests that meet
    * - Configuration change with events pending
      - Events keep the window, pre-bins and dump mode they were created with. No event hangs and none is
        lost. Their LCT words may be missing or stale only when ``L + P`` is below ``d + 3``.
+   * - Chamber ID change while an event waits for the link
+     - An event whose H1 span (H1 in "Event format") contains the change may carry either chamber ID, and
+       its T1 is the CRC of the H1 that is sent. An event whose span lies wholly before or after the
+       change carries the old or the new ID.
    * - Drift delay lowered with L1As in flight
      - Ring entries skipped by the change read as zero and never return words from 512 BX earlier.

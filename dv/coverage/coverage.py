@@ -21,6 +21,8 @@ from run_tests import RESULT, read_known, read_list  # noqa: E402
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 RTL_PATTERN = "rtl/*.sv"
+# each block's figures are taken over the files of its RTL file list, common units in both
+BLOCKS = (("anode", "rtl/lia_alct.f"), ("cathode", "rtl/lia_clct.f"))
 GAPS_SHOWN = 20
 BRANCH_ARMS = ("case", "elsif")
 
@@ -126,14 +128,31 @@ def resolve_exclusions(exclusions, root, problems):
                 problems.append(f"{exclusion.number}: region in {name} has no end")
 
 
-def build_one(root, build, top, filelist, jobs, timeout):
-    folder = os.path.join(build, f"obj_{top}")
+def split_defines(args):
+    """Macro definitions of a run go to its build, the other arguments to the binary."""
+    defines = tuple(arg for arg in args if arg.startswith("+define+"))
+    rest = [arg for arg in args if not arg.startswith("+define+")]
+    return defines, rest
+
+
+def variant_name(top, defines):
+    if not defines:
+        return top
+    words = [re.sub(r"[^A-Za-z0-9]+", "_", define[len("+define+"):]) for define in defines]
+    return "__".join([top] + words)
+
+
+def build_one(root, build, variant, jobs, timeout):
+    top, defines, filelist = variant
+    name = variant_name(top, defines)
+    folder = os.path.join(build, f"obj_{name}")
     command = (
         ["verilator"]
         + BUILD_OPTIONS
+        + list(defines)
         + ["-F", filelist, "--top-module", top, "--Mdir", folder, "-o", f"V{top}", "-j", str(jobs)]
     )
-    log_path = os.path.join(build, f"build_{top}.log")
+    log_path = os.path.join(build, f"build_{name}.log")
     start = time.time()
     with open(log_path, "w") as log:
         log.write(shlex.join(command) + "\n")
@@ -149,14 +168,14 @@ def build_one(root, build, top, filelist, jobs, timeout):
     elapsed = time.time() - start
     binary = os.path.join(folder, f"V{top}")
     if code == 0 and os.path.exists(binary):
-        return top, binary, [], elapsed, log_path
+        return name, binary, [], elapsed, log_path
     if code is None:
-        return top, None, [f"build stopped after the limit of {timeout} s"], elapsed, log_path
+        return name, None, [f"build stopped after the limit of {timeout} s"], elapsed, log_path
     with open(log_path, errors="replace") as log:
         errors = [line.rstrip() for line in log if line.startswith("%Error")]
     if not errors:
         errors = [f"exit code {code} without an %Error line"]
-    return top, None, errors, elapsed, log_path
+    return name, None, errors, elapsed, log_path
 
 
 def run_one(root, build, binary, top, test, seed, args, timeout):
@@ -297,23 +316,25 @@ def source_text(root, name, line, cache={}):
     return lines[line - 1].strip() if 0 < line <= len(lines) else ""
 
 
-def build_all(root, build, tops, filelists, jobs, timeout, problems):
+def build_all(root, build, variants, filelists, jobs, timeout, problems):
+    """One build per testbench and set of macro definitions."""
     binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(max(len(tops), 1)) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max(len(variants), 1)) as pool:
         futures = []
-        for top in tops:
+        for top, defines in variants:
             if top not in filelists:
                 problems.append(f"no file list for {top}")
                 continue
-            futures.append(pool.submit(build_one, root, build, top, filelists[top], jobs, timeout))
+            variant = (top, defines, filelists[top])
+            futures.append(pool.submit(build_one, root, build, variant, jobs, timeout))
         for future in futures:
-            top, binary, errors, elapsed, log_path = future.result()
+            name, binary, errors, elapsed, log_path = future.result()
             if binary:
-                binaries[top] = binary
-                print(f"BUILT {top} {elapsed:.0f}s")
+                binaries[name] = binary
+                print(f"BUILT {name} {elapsed:.0f}s")
                 continue
-            problems.append(f"{top} does not build under Verilator (log {log_path})")
-            print(f"BUILD FAILED {top} {elapsed:.0f}s")
+            problems.append(f"{name} does not build under Verilator (log {log_path})")
+            print(f"BUILD FAILED {name} {elapsed:.0f}s")
             for line in errors[:10]:
                 print(f"  {line}")
     return binaries
@@ -325,11 +346,13 @@ def run_all(root, build, runs, binaries, known, jobs, timeout, problems):
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
         futures = []
         for top, test, seed, args in runs:
-            if top not in binaries:
+            defines, rest = split_defines(args)
+            name = variant_name(top, defines)
+            if name not in binaries:
                 skipped += 1
-                print(f"NOT RUN {top} {test}.s{seed}: {top} was not built")
+                print(f"NOT RUN {name} {test}.s{seed}: {name} was not built")
                 continue
-            futures.append(pool.submit(run_one, root, build, binaries[top], top, test, seed, args, timeout))
+            futures.append(pool.submit(run_one, root, build, binaries[name], name, test, seed, rest, timeout))
         for future in futures:
             top, name, status, reason, elapsed, data_path = future.result()
             test = name.rsplit(".s", 1)[0]
@@ -441,6 +464,57 @@ def report_files(line_counts, branch_points, report, problems):
     return missed
 
 
+def block_files(root, filelist):
+    """The RTL files that a block's file list names, following nested lists."""
+    files = set()
+    folder = os.path.dirname(os.path.join(root, filelist))
+    with open(os.path.join(root, filelist)) as handle:
+        words = handle.read().split()
+    for index, word in enumerate(words):
+        if word.endswith(".sv") and not word.startswith(("-", "+")):
+            files.add(os.path.relpath(os.path.normpath(os.path.join(folder, word)), root))
+        if word in ("-F", "-f") and index + 1 < len(words):
+            nested = os.path.relpath(os.path.normpath(os.path.join(folder, words[index + 1])), root)
+            files |= block_files(root, nested)
+    return files
+
+
+def report_blocks(root, line_counts, branch_points, report, problems):
+    """Figures of each block over its own files and the common units it uses."""
+    report.append("")
+    report.append(f"{'block':<28} {'lines':>19} {'branches':>19}")
+    for block, filelist in BLOCKS:
+        if not os.path.exists(os.path.join(root, filelist)):
+            problems.append(f"file list {filelist} of the {block} block is missing")
+            continue
+        files = block_files(root, filelist)
+        measured = [name for name in files if name in line_counts]
+        others = set().union(*(block_files(root, other) for name, other in BLOCKS if name != block))
+        # a block is measured once a file of its own carries points
+        if not any(name not in others for name in measured):
+            report.append(f"{block:<28} not measured, no run reached a file of its own")
+            continue
+        line_hit = line_total = branch_hit = branch_total = 0
+        for name in measured:
+            line_hit += sum(1 for count in line_counts[name].values() if count)
+            line_total += len(line_counts[name])
+            branch_hit += sum(1 for count in branch_points[name].values() if count)
+            branch_total += len(branch_points[name])
+        lines = percent(line_hit, line_total)
+        branches = percent(branch_hit, branch_total)
+        report.append(
+            f"{block:<28} {line_hit:>5}/{line_total:<5} {lines:6.1f}%"
+            f" {branch_hit:>5}/{branch_total:<5} {branches:6.1f}%"
+        )
+        unmeasured = sorted(os.path.basename(name) for name in files if name not in line_counts)
+        if unmeasured:
+            report.append(f"  without points: {' '.join(unmeasured)}")
+        if lines < LINE_TARGET:
+            problems.append(f"{block} line coverage {lines:.1f}% is below {LINE_TARGET:.0f}%")
+        if branches < BRANCH_TARGET:
+            problems.append(f"{block} branch coverage {branches:.1f}% is below {BRANCH_TARGET:.0f}%")
+
+
 def report_unmeasured(root, line_counts, report):
     silent = sorted(
         os.path.relpath(name, root)
@@ -528,15 +602,16 @@ def main():
             problems.append(f"no merged data in {build}")
             return finish(problems, times)
     else:
-        runs = [r for r in read_list(options.list) if re.search(options.only, r[1])]
+        # ONLY selects a run by its test name or by its testbench
+        runs = [r for r in read_list(options.list) if re.search(options.only, r[1]) or re.search(options.only, r[0])]
         if not runs:
             sys.exit("no test selected")
         known = read_known(options.known)
 
-        # one build per testbench, then every run of the list from its binary
+        # one build per testbench and set of macro definitions, then every run of the list
         started = time.time()
-        tops = sorted({top for top, _, _, _ in runs})
-        binaries = build_all(root, build, tops, filelists, options.jobs, options.build_timeout, problems)
+        variants = sorted({(top, split_defines(args)[0]) for top, _, _, args in runs})
+        binaries = build_all(root, build, variants, filelists, options.jobs, options.build_timeout, problems)
         times["build"] = time.time() - started
         started = time.time()
         data_files = run_all(root, build, runs, binaries, known, options.jobs, options.timeout, problems)
@@ -554,6 +629,7 @@ def main():
 
     report = []
     missed = report_files(line_counts, branch_points, report, problems)
+    report_blocks(root, line_counts, branch_points, report, problems)
     report_unmeasured(root, line_counts, report)
     report_exclusions(exclusions, line_counts, report, problems)
     report_gaps(root, line_counts, missed, report)

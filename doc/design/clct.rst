@@ -35,8 +35,8 @@ to ``o_clct`` does not depend on the settings or on the occupancy.
    * - ``lia_clct_ghost_sort``
      - CLCT rank, ghost cancellation (``lia_ghost``), sort (``lia_best_two``), CLCT word and ``o_clct``
    * - ``lia_clct_cfg``
-     - TAP (``lia_tap``), write hold (``lia_cfg_hold``), register bank, counters, read multiplexer,
-       upset flag and the clear pulses
+     - TAP and write hold (``lia_cfg_access``), register bank with upset detection (``lia_cfg_upset``),
+       counters and their clears (``lia_cfg_clear``), read multiplexer and the automatic mask clear pulses
 
 The types are in ``lia_common_pkg`` and ``lia_clct_pkg``, and the register map is in ``lia_clct_reg_pkg``.
 The cathode modules import none of the anode's packages.
@@ -204,7 +204,9 @@ Configuration
 -------------
 
 ``lia_clct_cfg`` has the structure of the anode block's unit, described in "Configuration and monitoring".
-The TAP is ``lia_tap`` with ``LIA_CLCT_IDCODE``. A committed write waits in ``lia_cfg_hold`` and is applied
+The TAP and the write hold are the common ``lia_cfg_access`` with ``LIA_CLCT_IDCODE``, and the upset
+detection and counter clears are the common ``lia_cfg_upset`` and ``lia_cfg_clear``. A committed write
+waits in the hold and is applied
 in phase 7, so the value is in effect from the next phase 0. Writes to COMMAND and AUTOMASK become one-cycle
 pulses in phase 0. The read multiplexer has two registered stages. The first selects one word in each area
 (control registers and CFEB settings, patterns, mask words, counters) and the second selects the area, so a

@@ -11,11 +11,13 @@ the unit spends its pipeline registers on timing rather than throughput. The add
 
    * - Module
      - Contents
-   * - ``lia_tap``
-     - Pin synchronizers, TCK edge detection in ``i_clk``, the 16-state controller, instruction and data
-       shift registers, the address register and the bus requests
-   * - ``lia_cfg_hold``, ``lia_cfg_regs``
-     - Holding register for writes, triplicated configuration and upset detection
+   * - ``lia_cfg_access``
+     - ``lia_tap`` (pin synchronizers, TCK edge detection in ``i_clk``, the 16-state controller,
+       instruction and data shift registers, the address register and the bus requests) and
+       ``lia_cfg_hold`` (holding register for writes), shared with the cathode block
+   * - ``lia_cfg_regs``, ``lia_cfg_upset``, ``lia_cfg_clear``
+     - Triplicated configuration, upset detection with the sticky upset flag, and the counter clears with
+       the delayed clear of CNT_UPSET, the last two shared with the cathode block
    * - ``lia_cfg_counters``, ``lia_cfg_read``
      - Saturating counters, two-stage read multiplexer
    * - ``lia_spy``

@@ -70,7 +70,7 @@ test-clct:
 
 targets:
 	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/run_tests.py --build $(BUILD)/targets \
-	  --list dv/tests/targets.lst --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) --timeout 3600
+	  --list dv/tests/targets.lst --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) --timeout 3600 --only '$(ONLY)'
 
 elab: elab-alct elab-clct
 

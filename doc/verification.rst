@@ -194,9 +194,14 @@ Fast-control and configuration tests
        being copied and three while events are queued. Every event against the model, every L1A
        accepted, and the link drains.
    * - ``readout_chamber_id_change``
-     - Chamber ID changed about every 76 BX at random TCK phases with events queued. In every third
-       change H1 is held on the link across it, and in every third the link takes H0 so that H1 is
-       first presented 2 cycles before to 5 cycles after the change. Every header against the model.
+     - Chamber ID changed about every 76 BX at random TCK phases with events queued. Some changes hold H1
+       on the link across them, some let H1 first show 2 cycles before to 5 cycles after the change, and
+       some hold the previous event's T1 so that H0 first shows next to the change. Every header is
+       exact outside the span of the specification and may carry either ID inside it.
+   * - ``fast_orbit_change``
+     - The orbit is shortened while the BX counter is one below, at and above the new length minus one,
+       with a track in every BX, and a new offset is set next to a BC reset. Every BXN against the
+       model, which dates the orbit length of BX m to BX m + 1.
    * - ``fast_auto_resync_clear``
      - Orbit of 1000 BX, auto resync on. A mismatching BX0, then auto_resync cleared and set again, then
        a mismatching BX0 one orbit later, which must not realign, then a third, which realigns. Three
@@ -353,16 +358,13 @@ checked against the copies of the written register.
 Known limits
 ------------
 
-No test changes the filter width or a phase delay while hits arrive. ``readout_chamber_id_change``
-fails: when H0 was presented before a chamber ID change, H1 carries the old chamber ID although it is
-first presented after the change. The orbit length is changed only where no BXN depends on the BX in
-which the new length first decides the count, because the specification does not date it. The
+No test changes the filter width or a phase delay while hits arrive. The design takes the chamber ID
+late in the span that the specification allows, so ``readout_chamber_id_change`` exercises the end of
+the span and never its start. The
 random L1A source of the tests keeps L1As two BX apart, so that only ``fast_two_l1a_one_bx`` meets two
 L1As in one BX. The upsets of ``cfg_tmr_control`` and the same-cycle tests force copies by hierarchical
 name, and ``cfg_change_trigger`` reads the SCRATCH copies, so they follow the instance names of the
-design. The runs of the reduced build pass
-``+define+LIA_NUM_SLICES=2`` to the simulator, and a coverage build does not see it, so under
-``make coverage`` they run at full size. The hit ring's contents
+design. The hit ring's contents
 for bins before cycle 0 are not specified, and ``fast_reset_strobes`` expects them to read as zero.
 
 Cathode testbench

@@ -436,7 +436,9 @@ module tb_clct_pattern;
       clct_cfg_t setting = default_setting();
       setting.drift_delay = 4'(delay);
       setting.pretrig_threshold = 3'($urandom_range(1, 3));
-      setting.valid_threshold = 3'($urandom_range(1, 4));
+
+      // at drift delay 0 every pre-trigger validates, so the bypass sees candidates on any seed
+      setting.valid_threshold = (delay == 0) ? 3'd1 : 3'($urandom_range(1, 4));
       num_bx = 120;
       make_hits(20_000, 100, $urandom_range(1, 16));
       hold_settings(setting);

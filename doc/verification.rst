@@ -532,27 +532,36 @@ every faulty line masked within the window. The reduced build of two CFEBs runs 
 Cathode cover points
 ~~~~~~~~~~~~~~~~~~~~
 
-Coverage of the cathode testbench should reach the points below. They are not yet written as cover
-properties.
+The cathode cover points are written in ``dv/clct/tb/lia_clct_tb_cover.svh`` as covergroups and cover
+properties on the pins, the front-end model and the reference model. ``make coverage`` fails when one
+of them is not hit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 34 36 30
 
    * - Cover point
+     - Condition
      - Aimed at by
-   * - Every pattern as best pattern of a CLCT, and every bend of the chamber model
+   * - ``cg_clct_pattern``
+     - a CLCT of every pattern number 0 to 4
      - ``clct_smoke``, ``clct_seams``
-   * - Every sample phase and every BX delay in use
-     - ``clct_phase``, ``clct_cr1_delay``
-   * - Keys on both sides of every CFEB seam and at both chamber ends
+   * - ``cg_cfeb_phase``, ``cg_cfeb_delay``
+     - CLCTs after every sample phase and every BX delay in use
+     - ``clct_phase``, ``clct_cr1_delay``, ``clct_cover_timing``
+   * - ``cg_cfeb_seam``, ``clct_first_key``, ``clct_last_key``
+     - a CLCT whose pattern crosses each CFEB seam, and keys 0 and NHS - 1
      - ``clct_seams``
-   * - A mask latched with a start bit while it changes
-     - ``clct_cr2_enable``
-   * - Decoders held after reset, after a sample phase change, after a BX delay change and after an
-       enable change
+   * - ``mask_cleared_in_triad``, ``mask_set_in_triad``
+     - a mask taken with a start bit while it is cleared, or set, before the triad ends
+     - ``clct_cr2_enable``, ``clct_cover_mask_set``
+   * - ``resync_after_reset``, ``resync_after_delay_change``, ``resync_after_phase_change``,
+       ``resync_after_enable_change``
+     - decoders held after each cause
      - ``clct_cr1_reset``, ``clct_cr1_delay``, ``clct_cr2_enable``
-   * - Drift delay raised and lowered with pre-triggers in flight
+   * - ``drift_raised_in_flight``, ``drift_lowered_in_flight``
+     - drift delay raised and lowered with pre-triggers in flight
      - ``clct_cr3_drift``
-   * - Ghost cancellation in the same BX and against the previous BX
+   * - ``ghost_pair_same_bx``, ``ghost_pair_next_bx``
+     - candidates within the ghost distance in the same and in the next BX
      - ``clct_ghosts``

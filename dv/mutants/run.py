@@ -132,8 +132,12 @@ def main():
     rows = [r for r in read_table(options.table) if re.search(options.units, r["unit"])]
     waivers = read_waivers(options.waivers)
     proved = read_waivers(options.proved)
-    if len(waivers) > 2:
-        sys.exit("at most two mutants may be waived")
+    # each block's draw of 30 rows may waive two at most
+    block_of = {r["id"]: ("cathode" if r["unit"].startswith("clct_") else "anode")
+                for r in read_table(options.table)}
+    for block in ("anode", "cathode"):
+        if sum(1 for ident in waivers if block_of.get(ident) == block) > 2:
+            sys.exit(f"at most two {block} mutants may be waived")
 
     results = {}
     # a kill counts only if the same run passes on an unmutated copy; each such run starts at its first kill

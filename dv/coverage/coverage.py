@@ -37,6 +37,10 @@ BUILD_OPTIONS = [
     "unique",
     "--x-initial",
     "unique",
+    # Fully unrolled loops of the small cathode builds gave single C++ files that took the compiler
+    # over 20 minutes; a lower unroll count keeps every build to a few minutes.
+    "--unroll-count",
+    "16",
 ]
 
 

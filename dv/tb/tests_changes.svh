@@ -48,7 +48,7 @@ task automatic change_timing(int phase);
     begin
       int landing;
       int t;
-      wait (u_sb.last_write_bx != previous);
+      while (u_sb.last_write_bx == previous) @(u_sb.last_write_bx);
       landing = u_sb.last_write_bx;
       t = u_sb.last_write_cycle;
       check(t % 8 == phase, $sformatf("falling TCK seen at sample %0d, aimed at phase %0d", t, phase
@@ -313,7 +313,7 @@ task automatic test_readout_chamber_id_change();
             wait (u_jtag.dut_state == lia_tb_jtag::SH_DR && u_jtag.dut_shift_count >= 28);
             u_sink.ready_percent   = 100;
             u_sink.hold_after_head = 1;
-            wait (u_sb.last_write_bx != previous);
+            while (u_sb.last_write_bx == previous) @(u_sb.last_write_bx);
             while (cycle < 8 * u_sb.last_write_bx + 16) @(posedge clk);
             if (u_sink.h1_cycle >= 0 && u_sink.h1_cycle < 8 * u_sb.last_write_bx &&
                 u_sink.current.size() == 1)
@@ -322,7 +322,7 @@ task automatic test_readout_chamber_id_change();
             u_sink.ready_percent   = 10;
           end else if (kind == 2) begin
             int landing;
-            wait (u_sb.last_write_bx != previous);
+            while (u_sb.last_write_bx == previous) @(u_sb.last_write_bx);
             landing = u_sb.last_write_bx;
             u_sink.head_cycle = 8 * landing + aim - 1;
             while (cycle < 8 * landing + 12) @(posedge clk);
@@ -337,7 +337,7 @@ task automatic test_readout_chamber_id_change();
             int release_cycle;
             int head = -1;
             u_sink.stop_before_last = 1;
-            wait (u_sb.last_write_bx != previous);
+            while (u_sb.last_write_bx == previous) @(u_sb.last_write_bx);
             landing = u_sb.last_write_bx;
 
             // the next H0 shows five cycles after the held T1 is taken

@@ -310,7 +310,7 @@ task automatic test_readout_chamber_id_change();
         fork
           u_jtag.scan_dr(32, 32'h1 | (32'($urandom_range(4095, 0)) << 16), unused);
           if (kind == 1) begin
-            wait (u_jtag.dut_state == lia_tb_jtag::SH_DR && u_jtag.dut_shift_count >= 28);
+            while (!(u_jtag.dut_state == lia_tb_jtag::SH_DR && u_jtag.dut_shift_count >= 28)) @(posedge clk);
             u_sink.ready_percent   = 100;
             u_sink.hold_after_head = 1;
             while (u_sb.last_write_bx == previous) @(u_sb.last_write_bx);

@@ -136,7 +136,7 @@ function automatic void cover_strobes();
   end
 endfunction
 
-// fast-control record of BX m, finished in the previous BX
+// fast-control record of BX m, formed at the first sample of BX m + 1 and read one BX later
 function automatic void cover_record(int m);
   lia_ref_bx_t rec;
   lia_ref_bx_t previous;
@@ -280,7 +280,7 @@ always @(negedge clk) begin
     cover_realignments = u_sb.fast.realignments;
     cover_upsets = u_sb.upset_corrections;
     if (cycle % 8 == 0) begin
-      cover_record(cycle / 8 - 1);
+      cover_record(cycle / 8 - 2);
       cover_ghosts(cycle / 8 - 8);
       cover_injector(cycle / 8 - 3);
       cover_lct();

@@ -10,8 +10,12 @@ module lia_cfg_upset #(
     output logic                o_flag
 );
 
+  // a correction reaches upset_r two cycles after it happens
+  localparam int UPSET_DELAY = 2;
+
   logic [NUM_REGS-1:0] correction_r;
   logic upset_r;
+  logic [UPSET_DELAY-1:0] clear_r;
   logic upset_flag_r;
 
   logic [NUM_REGS-1:0] load;
@@ -21,7 +25,7 @@ module lia_cfg_upset #(
   assign mismatch = i_mismatch;
 
   // upset detection, registered twice to keep the wide or off the counter path
-  // A register being written is left out, because the write replaces all three copies.
+  // a register being written is left out, because the write replaces all three copies
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       correction_r <= '0;
@@ -32,13 +36,23 @@ module lia_cfg_upset #(
     end
   end
 
-  // sticky upset flag, a correction in the cycle of the clear keeps it set
+  // the clear is delayed like the corrections, so that it removes those made before its cycle
+  // and a correction in the cycle of the clear keeps the flag set
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= '0;
+    end else begin
+      clear_r <= {clear_r[UPSET_DELAY-2:0], i_clear};
+    end
+  end
+
+  // sticky upset flag
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upset_flag_r <= 1'b0;
     end else if (upset_r) begin
       upset_flag_r <= 1'b1;
-    end else if (i_clear) begin
+    end else if (clear_r[UPSET_DELAY-1]) begin
       upset_flag_r <= 1'b0;
     end
   end
@@ -54,7 +68,12 @@ module lia_cfg_upset #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upset |=> o_flag);
 
   a_flag_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_flag && !i_clear) |=> o_flag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_flag && !clear_r[UPSET_DELAY-1]) |=> o_flag);
+
+  a_flag_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (clear_r[UPSET_DELAY-1] && !o_upset) |=> !o_flag);
 `endif
 
 endmodule

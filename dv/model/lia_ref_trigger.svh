@@ -11,7 +11,7 @@ class lia_ref_trigger;
 
   // input conditioning state
   protected bit [MAX_CHANNELS-1:0] pin_history[SAMPLE_HISTORY];
-  protected bit [MAX_CHANNELS-1:0] pin_filtered_history[SAMPLE_HISTORY];
+  protected bit [MAX_CHANNELS-1:0] delayed_history[SAMPLE_HISTORY];
   protected bit [MAX_CHANNELS-1:0] filtered_history[SAMPLE_HISTORY];
   protected bit [MAX_CHANNELS-1:0] edge_accumulator;
   protected bit [MAX_CHANNELS-1:0] qualified_accumulator;
@@ -54,7 +54,7 @@ class lia_ref_trigger;
   function void reset();
     foreach (pin_history[i]) begin
       pin_history[i] = '0;
-      pin_filtered_history[i] = '0;
+      delayed_history[i] = '0;
       filtered_history[i] = '0;
     end
     edge_accumulator = '0;
@@ -144,26 +144,26 @@ class lia_ref_trigger;
   endfunction
 
   protected function void condition_sample(int t, bit [MAX_CHANNELS-1:0] wire_pins);
-    bit [MAX_CHANNELS-1:0] pin_filtered;
+    bit [MAX_CHANNELS-1:0] delayed;
     bit [MAX_CHANNELS-1:0] filtered;
     bit [MAX_CHANNELS-1:0] previous;
     bit [MAX_CHANNELS-1:0] recent_high;
     bit [MAX_CHANNELS-1:0] edges;
     int width = filter_width();
 
-    // filter on pin samples, then shift each group by its phase delay
+    // Each delayed sample keeps the phase delay of its own cycle, and the filter runs over the kept
+    // samples with the width of cycle t, so a change acts from the first sample of its BX.
     pin_history[t%SAMPLE_HISTORY] = wire_pins & chamber_channels();
-    pin_filtered = pin_history[t%SAMPLE_HISTORY];
-    for (int i = 1; i < width; i++) begin
-      if (t - i >= 0) pin_filtered &= pin_history[(t-i)%SAMPLE_HISTORY];
-      else pin_filtered = '0;
-    end
-    pin_filtered_history[t%SAMPLE_HISTORY] = pin_filtered;
-    filtered = '0;
+    delayed = '0;
     for (int g = 0; g < 6 * cfg.num_slices; g++) begin
       int delay = int'(cfg.phase_delay[g]);
-      if (t - delay >= 0)
-        filtered[16*g+:16] = pin_filtered_history[(t-delay)%SAMPLE_HISTORY][16*g+:16];
+      if (t - delay >= 0) delayed[16*g+:16] = pin_history[(t-delay)%SAMPLE_HISTORY][16*g+:16];
+    end
+    delayed_history[t%SAMPLE_HISTORY] = delayed;
+    filtered = delayed;
+    for (int i = 1; i < width; i++) begin
+      if (t - i >= 0) filtered &= delayed_history[(t-i)%SAMPLE_HISTORY];
+      else filtered = '0;
     end
 
     // edges and lockout on the delayed samples

@@ -156,8 +156,10 @@ module lia_tb_scoreboard
   function automatic bit undated_differ(lia_ref_cfg old_cfg, lia_ref_cfg new_cfg);
     lia_pkg::cfg_t a = old_cfg.cfg;
     lia_pkg::cfg_t b = new_cfg.cfg;
-    if (a.filter_width != b.filter_width || a.stretch != b.stretch || a.lockout != b.lockout)
+    if (lia_ref_trigger::clamp(int'(a.filter_width), 1, 8) !=
+        lia_ref_trigger::clamp(int'(b.filter_width), 1, 8))
       return 1;
+    if (a.stretch != b.stretch || a.lockout != b.lockout) return 1;
     if (a.collision_envelope != b.collision_envelope || a.accel_envelope != b.accel_envelope)
       return 1;
     if (a.pretrig_threshold != b.pretrig_threshold || a.valid_threshold != b.valid_threshold)

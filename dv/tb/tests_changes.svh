@@ -629,6 +629,187 @@ task automatic test_cfg_spy_never();
   finish_test(1, 0);
 endtask
 
+// Filter width and phase delays written under tracks, noise and L1As. Around each BX of effect
+// short and bounced pulses start and end on either side of the first sample, tracks pre-trigger
+// from the BX before to two after, and an L1A reads out BX landing - 4 to landing + 5.
+localparam int FILTER_LATENCY = 120;
+localparam int FILTER_WINDOW = 10;
+localparam int FILTER_PRE_BINS = 2;
+localparam int FILTER_FIRST_BIN = -4;
+
+int filter_landings[$];
+int filter_l1as[$];
+int filter_edges_near = 0;
+int filter_tallied = 0;
+
+function automatic void filter_aim(int landing, int first_group, int last_group);
+  for (int i = 0; i < 24; i++) begin
+    int channel = 16 * $urandom_range(last_group, first_group) + $urandom_range(15, 0);
+    int start = 8 * landing + $urandom_range(24, 0) - 20;
+    int length = $urandom_range(10, 1);
+    if (start <= cycle + 2) continue;
+    discriminator.add_pulse(channel, start, length);
+    if ($urandom_range(2, 0) == 0)
+      discriminator.add_pulse(channel, start + length + $urandom_range(3, 1), $urandom_range(10, 1));
+  end
+  for (int bx = landing - 1; bx <= landing + 2; bx++)
+    void'(chamber.add_track(bx, $urandom_range(chamber.num_keys() - 1, 0), 0, 1));
+endfunction
+
+// model edges in the BX before, of and after each change, once the model has them
+function automatic void filter_tally();
+  while (filter_tallied < filter_landings.size()) begin
+    int landing = filter_landings[filter_tallied];
+    if (landing + 3 > current_bx()) break;
+    for (int bx = landing - 1; bx <= landing + 1; bx++)
+      if (u_sb.trigger.raw_edges.exists(bx))
+        filter_edges_near += $countones(u_sb.trigger.raw_edges[bx]);
+    filter_tallied++;
+  end
+endfunction
+
+// a write aimed at the BX that the measured lead predicts, then the L1A that reads it out
+task automatic filter_write(int addr, bit [31:0] data, int first_group, int last_group,
+                            output int landing);
+  int previous = u_sb.last_write_bx;
+  int predicted;
+  int l1a_bx;
+  @(posedge clk);
+  repeat ($urandom_range(7, 0)) @(posedge clk);
+  predicted = (cycle + change_write_lead + 12) / 8;
+  filter_aim(predicted, first_group, last_group);
+  u_jtag.reg_write(addr, data);
+  while (u_sb.last_write_bx == previous) @(posedge clk);
+  landing = u_sb.last_write_bx;
+  check(landing == predicted, $sformatf(
+        "%s write in effect from BX %0d, predicted %0d", u_sb.regs.name(addr), landing, predicted));
+  filter_landings.push_back(landing);
+  $display("%s %08x in effect from BX %0d", u_sb.regs.name(addr), data, landing);
+  l1a_bx = landing - FILTER_FIRST_BIN + FILTER_LATENCY + FILTER_PRE_BINS;
+  if (strobes.quiet(STROBE_L1A, 8 * (l1a_bx - 2), 8 * (l1a_bx + 3))) begin
+    l1a_at(l1a_bx, $urandom_range(7, 0));
+    filter_l1as.push_back(l1a_bx);
+  end
+  filter_tally();
+endtask
+
+// counters and automatic mask bits read in blocks and compared with the model
+task automatic filter_expect_counters();
+  int addrs[$];
+  int firsts[$];
+  int lengths[$];
+  bit [31:0] data[$];
+  bit [671:0] automask = u_sb.trigger.automask_state();
+  u_sb.regs.counter_addresses(addrs);
+  address_runs(addrs, firsts, lengths);
+  foreach (firsts[r]) begin
+    u_jtag.reg_read_block(firsts[r], lengths[r], data);
+    foreach (data[i])
+      check(data[i] === u_sb.counter_expected(firsts[r] + i), $sformatf(
+            "%s read %0d, model %0d",
+            u_sb.regs.name(firsts[r] + i),
+            data[i],
+            u_sb.counter_expected(firsts[r] + i)
+            ));
+  end
+  u_jtag.reg_read_block(u_sb.regs.ADDR_AUTOMASK, 3 * NUM_SLICES, data);
+  foreach (data[w])
+    check(data[w] === automask[32*w+:32], $sformatf(
+          "AUTOMASK[%0d] read %08x, model %08x", w, data[w], automask[32*w+:32]));
+endtask
+
+task automatic test_cfg_change_filter();
+  int widths[16] = '{0, 8, 1, 0, 8, 5, 1, 7, 0, 1, 8, 4, 0, 6, 8, 2};
+  int groups = 6 * NUM_SLICES;
+  int rounds = 30;
+  int width_writes = 0;
+  int zero_writes = 0;
+  int eight_writes = 0;
+  int phase_writes = 0;
+  int read_out = 0;
+  int lcts_after;
+  bit done = 0;
+  void'($value$plusargs("FILTER_ROUNDS=%d", rounds));
+
+  readout_set(FILTER_LATENCY, FILTER_WINDOW, FILTER_PRE_BINS);
+  wait_bx(2);
+  change_measure_lead();
+  chamber.noise_on = 1;
+  fork
+    while (!done) traffic(1, 40, 2);
+    begin
+      for (int round = 0; round < rounds; round++) begin
+        int landing;
+
+        // width alone, delays alone, or both in turn
+        if (round % 3 != 1) begin
+          int width = widths[width_writes%16];
+          filter_write(u_sb.regs.ADDR_INPUT_CTRL, 32'(width) | (32'h6 << 4) | (32'h1 << 8), 0,
+                       groups - 1, landing);
+          chamber.filter_width = width;
+          width_writes++;
+          zero_writes += (width == 0);
+          eight_writes += (width == 8);
+        end
+        if (round % 3 != 0) begin
+          int word = $urandom_range((groups + 7) / 8 - 1, 0);
+          int first = 8 * word;
+          int last = (first + 7 < groups) ? first + 7 : groups - 1;
+          bit [31:0] value = '0;
+          for (int g = first; g <= last; g++) value[3*(g-first)+:3] = 3'($urandom_range(7, 0));
+          filter_write(u_sb.regs.ADDR_PHASE_DELAY + word, value, first, last, landing);
+          for (int g = first; g <= last; g++) chamber.phase_delay[g] = int'(value[3*(g-first)+:3]);
+          phase_writes++;
+        end
+      end
+      wait_bx(FILTER_LATENCY + 20);
+      done = 1;
+    end
+  join
+  filter_tally();
+
+  // LCT counters restarted once no window is open, then a clean run counted against the model
+  drain(60);
+  u_jtag.reg_write(u_sb.regs.ADDR_CNT_PRETRIG, '0);
+  u_jtag.reg_write(u_sb.regs.ADDR_CNT_LCT, '0);
+  wait_bx(3);
+  chamber.noise_on = 1;
+  lcts_after = u_sb.trigger.lct_count;
+  traffic(400, 40, 0);
+  lcts_after = u_sb.trigger.lct_count - lcts_after;
+  drain();
+  filter_expect_counters();
+
+  foreach (filter_l1as[i]) begin
+    foreach (u_sb.readout.info[e]) begin
+      if (u_sb.readout.info[e].l1a_bx == filter_l1as[i] && !u_sb.readout.info[e].overflow) begin
+        read_out++;
+        break;
+      end
+    end
+  end
+  $display("FIGURE cfg_change_filter_width_writes %0d", width_writes);
+  $display("FIGURE cfg_change_filter_phase_writes %0d", phase_writes);
+  $display("FIGURE cfg_change_filter_changes_read_out %0d", read_out);
+  $display("FIGURE cfg_change_filter_edges_near_change %0d", filter_edges_near);
+  $display("FIGURE cfg_change_filter_lcts_free %0d", u_sb.lct_skipped);
+  $display("FIGURE cfg_change_filter_lcts_counted %0d", lcts_after);
+  check(zero_writes >= 2 && eight_writes >= 2 && phase_writes >= 10, $sformatf(
+        "%0d width writes (%0d of 0, %0d of 8) and %0d phase delay writes",
+        width_writes,
+        zero_writes,
+        eight_writes,
+        phase_writes
+        ));
+  check(read_out * 4 >= 3 * filter_landings.size(), $sformatf(
+        "%0d of %0d changes read out in a data event", read_out, filter_landings.size()));
+  check(filter_edges_near >= 10 * filter_landings.size(), $sformatf(
+        "%0d edges next to %0d changes", filter_edges_near, filter_landings.size()));
+  check(lcts_after >= 20, $sformatf("%0d LCTs counted after the changes", lcts_after));
+  check(u_sb.lct_nonzero >= 200, $sformatf("only %0d LCT words compared", u_sb.lct_nonzero));
+  finish_test(1, 1);
+endtask
+
 // dispatch, found = 0 when the name is not handled here
 task automatic changes_test(string name, output bit found);
   found = 1;
@@ -660,6 +841,10 @@ task automatic changes_test(string name, output bit found);
     "fast_orbit_change":
     fork
       test_fast_orbit_change();
+    join
+    "cfg_change_filter":
+    fork
+      test_cfg_change_filter();
     join
     default: found = 0;
   endcase

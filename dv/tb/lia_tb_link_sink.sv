@@ -14,6 +14,8 @@ module lia_tb_link_sink (
   int head_cycle = -1;
   bit stop_before_last = 0;
   int last_cycle = -1;
+  bit stop_before_trailer = 0;
+  int trailer_cycle = -1;
   int errors = 0;
   int words = 0;
 
@@ -38,6 +40,15 @@ module lia_tb_link_sink (
     h1_cycle = -1;
     t1_cycle = -1;
   end
+
+  // ready for the next cycle of a link stopped before the trailer
+  function automatic bit trailer_ready();
+    if (o_ready || i_valid !== 1'b1) return 0;
+    if (i_last === 1'b1) return last_cycle >= 0 && i_cycle + 1 >= last_cycle;
+    if (i_data[31:16] == 16'hE000 && i_data[15:0] == 16'(current.size() + 2))
+      return trailer_cycle >= 0 && i_cycle + 1 >= trailer_cycle;
+    return 1;
+  endfunction
 
   // drop a partly received event when the block is reset
   function automatic void restart();
@@ -81,6 +92,7 @@ module lia_tb_link_sink (
           h0_cycle = -1;
           h1_cycle = -1;
           t1_cycle = -1;
+          stop_before_trailer = 0;
         end
       end else if (i_valid === 1'b1) begin
         held = 1;
@@ -90,8 +102,11 @@ module lia_tb_link_sink (
     end
     // A held link accepts H0 and then stalls on H1. A link stopped before the head takes H0 only in
     // head_cycle, and one stopped before the last word keeps a T1 that it did not take at once until
-    // last_cycle.
-    if (hold_after_head && current.size() == 1) o_ready <= 1'b0;
+    // last_cycle. A link stopped before the trailer takes a word only after it has shown for a cycle,
+    // so it never misses T0 (known by its word count), keeps T0 until trailer_cycle and T1 until
+    // last_cycle, and stops once T1 is taken.
+    if (stop_before_trailer) o_ready <= trailer_ready();
+    else if (hold_after_head && current.size() == 1) o_ready <= 1'b0;
     else if (stop_before_head && current.size() == 0) o_ready <= (i_cycle + 1 == head_cycle);
     else if (stop_before_last && i_valid === 1'b1 && i_last === 1'b1 && !o_ready)
       o_ready <= (i_cycle + 1 == last_cycle);

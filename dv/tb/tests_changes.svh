@@ -381,6 +381,171 @@ task automatic test_readout_chamber_id_change();
   readout_end("readout_chamber_id_change", 60);
 endtask
 
+// Chamber ID changed next to the start of an event's span, with events queued behind a slow link.
+// Most rounds hold the previous event's T0 and let it go so that its T1 first shows from three
+// cycles before to two after the change, then hold T1 so that the span is long. The others hold a
+// T1 and let it go so that the next H0 first shows in the cycle of the change or the one before,
+// just after that event's span. Apart from the scoreboard, every event whose span lies in the reign
+// of one written ID must carry it.
+task automatic test_readout_chamber_id_start();
+  bit [3:0] captured;
+  bit [31:0] unused;
+  int start_aims[6] = '{-3, -2, -1, 0, 1, 2};
+  int end_aims[2] = '{-1, 0};
+  int start_near[int];
+  int end_near[int];
+  int landings[$];
+  bit [11:0] ids[$];
+  int t1_delay = 1;
+  int h0_delay = 5;
+  int rounds = 0;
+  int bx;
+  int stop;
+  int setup_bx;
+  int exact = 0;
+  int exact_new_at_start = 0;
+  int exact_old_at_end = 0;
+  bit [11:0] id = 12'h5A3;
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  u_sink.ready_percent = 10;
+  readout_set(120, 16, 4);
+  wait_bx(3);
+  setup_bx = u_sb.last_write_bx;
+  landings.push_back(setup_bx);
+  ids.push_back(id);
+  bx   = cycle / 8 + 130;
+  stop = bx + 7000;
+  fork
+    while (bx < stop) begin
+      if (!busy) begin
+        readout_track_in_window(bx, $urandom_range(15, 0), 120, 4);
+        readout_l1a(bx);
+      end
+      bx += $urandom_range(30, 6);
+      readout_wait_bx(bx - 6);
+    end
+    begin
+      u_jtag.scan_ir(lia_tb_jtag::IR_ADDRESS, captured);
+      u_jtag.scan_dr(16, u_sb.regs.ADDR_READOUT_ID, unused);
+      u_jtag.scan_ir(lia_tb_jtag::IR_WRITE, captured);
+      while (cycle / 8 < stop - 200) begin
+        int previous = u_sb.last_write_bx;
+        bit at_start = (rounds % 4 != 3);
+        int aim = at_start ? start_aims[(rounds/4)%6] : end_aims[(rounds/4)%2];
+        bit [11:0] next_id = 12'($urandom_range(4095, 0));
+        if (next_id == id) next_id = ~id;
+        rounds++;
+        u_jtag.wait_cycles($urandom_range(7, 0));
+        u_sink.trailer_cycle = -1;
+        u_sink.last_cycle = -1;
+        u_sink.stop_before_trailer = 1;
+        fork
+          u_jtag.scan_dr(32, 32'h1 | (32'(next_id) << 16), unused);
+          begin
+            int landing;
+            int release_cycle;
+            int done;
+            while (u_sb.last_write_bx == previous) @(posedge clk);
+            landing = u_sb.last_write_bx;
+            landings.push_back(landing);
+            ids.push_back(next_id);
+            if (at_start) begin
+              release_cycle = 8 * landing + aim - t1_delay;
+              u_sink.trailer_cycle = release_cycle;
+              u_sink.last_cycle = 8 * landing + aim + $urandom_range(120, 8);
+            end else begin
+              release_cycle = 8 * landing + aim - h0_delay;
+              u_sink.trailer_cycle = 0;
+              u_sink.last_cycle = release_cycle;
+            end
+            while (u_sink.stop_before_trailer && cycle < 8 * landing + 2000) @(posedge clk);
+            u_sink.stop_before_trailer = 0;
+            u_sink.trailer_cycle = -1;
+            u_sink.last_cycle = -1;
+            @(posedge clk);
+            done = u_sink.events.size() - 1;
+
+            // where the released T1, or the H0 after it, first showed
+            if (at_start && done >= 0 && u_sink.done_cycles[done] >= release_cycle) begin
+              int offset = u_sink.t1_cycles[done] - 8 * landing;
+              int delay = u_sink.t1_cycles[done] - release_cycle;
+              if (delay >= 1 && delay <= 3) t1_delay = delay;
+              start_near[offset] = start_near.exists(offset) ? start_near[offset] + 1 : 1;
+            end else if (!at_start && done >= 0 && u_sink.done_cycles[done] == release_cycle) begin
+              int head = -1;
+              while (cycle < release_cycle + 40 && head < 0) begin
+                @(posedge clk);
+                if (u_sink.h0_cycle > release_cycle) head = u_sink.h0_cycle;
+                else if (u_sink.h0_cycles.size() > done + 1) head = u_sink.h0_cycles[done+1];
+              end
+              if (head >= 0) begin
+                int offset = head - 8 * landing;
+                if (head - release_cycle >= 1 && head - release_cycle <= 12)
+                  h0_delay = head - release_cycle;
+                end_near[offset] = end_near.exists(offset) ? end_near[offset] + 1 : 1;
+              end
+            end
+          end
+        join
+        id = next_id;
+      end
+    end
+  join
+  readout_drain();
+
+  // spans from the sink, IDs from the writes of this test
+  for (int i = 1; i < u_sink.events.size(); i++) begin
+    int first = u_sink.t1_cycles[i-1];
+    int last = u_sink.h0_cycles[i] - 1;
+    int reign = -1;
+    bit single = 1;
+    if (first / 8 < setup_bx) continue;
+    foreach (landings[j]) begin
+      if (landings[j] <= first / 8) reign = j;
+      else if (landings[j] <= last / 8) single = 0;
+    end
+    if (!single || reign < 0) continue;
+    exact++;
+    check(u_sink.events[i][1][23:12] === ids[reign], $sformatf(
+          "event %0d H1 %08x, span cycles %0d to %0d holds only chamber ID %03x",
+          i,
+          u_sink.events[i][1],
+          first,
+          last,
+          ids[reign]
+          ));
+    if (reign > 0 && first >= 8 * landings[reign] && first < 8 * landings[reign] + 3)
+      exact_new_at_start++;
+    if (reign + 1 < landings.size() && last < 8 * landings[reign+1] &&
+        last >= 8 * landings[reign+1] - 2)
+      exact_old_at_end++;
+  end
+
+  $display("FIGURE readout_chamber_id_start_writes %0d", rounds);
+  foreach (start_near[offset])
+    $display("FIGURE readout_chamber_id_start_t1_at_%0d %0d", offset, start_near[offset]);
+  foreach (end_near[offset])
+    $display("FIGURE readout_chamber_id_start_h0_at_%0d %0d", offset, end_near[offset]);
+  $display("FIGURE readout_chamber_id_start_exact_events %0d", exact);
+  $display("FIGURE readout_chamber_id_start_new_at_span_start %0d", exact_new_at_start);
+  $display("FIGURE readout_chamber_id_start_old_at_span_end %0d", exact_old_at_end);
+  $display("FIGURE readout_chamber_id_start_spans_with_change %0d", u_sb.id_span_events);
+  for (int offset = -2; offset <= 2; offset++)
+    if (!start_near.exists(offset))
+      readout_fail($sformatf("no T1 first shown %0d cycles after a change", offset));
+  foreach (end_aims[i])
+    if (!end_near.exists(end_aims[i]))
+      readout_fail($sformatf("no H0 first shown %0d cycles after a change", end_aims[i]));
+  if (exact_new_at_start < 3 || exact_old_at_end < 1)
+    readout_fail($sformatf(
+                 "%0d events with the new ID from the start of the span, %0d with the old ID to its end",
+                 exact_new_at_start,
+                 exact_old_at_end
+                 ));
+  readout_end("readout_chamber_id_start", 60);
+endtask
+
 // a candidate BX0 is forgotten when auto_resync is cleared, even when it is set again in time
 task automatic test_fast_auto_resync_clear();
   int bx;
@@ -841,6 +1006,10 @@ task automatic changes_test(string name, output bit found);
     "fast_orbit_change":
     fork
       test_fast_orbit_change();
+    join
+    "readout_chamber_id_start":
+    fork
+      test_readout_chamber_id_start();
     join
     "cfg_change_filter":
     fork

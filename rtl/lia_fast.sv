@@ -128,36 +128,25 @@ module lia_fast
 
   assign seen = seen_r;
 
-  // precomputed next values, stable before the dating phase
-  logic [BXN_W-1:0] bxn_base_r;
-  logic bxn_base_match_r;
-  logic [L1A_NUM_W-1:0] l1a_inc_r;
-  logic [L1A_NUM_W-1:0] l1a_offset_inc_r;
-  logic cand_due_r;
-  logic cand_keep_r;
+  // next values from the voted counters, so that no single flop feeds all three copies
+  logic [BXN_W-1:0] bxn_base;
+  logic bxn_base_match;
+  logic [L1A_NUM_W-1:0] l1a_inc;
+  logic [L1A_NUM_W-1:0] l1a_offset_inc;
+  logic cand_due;
+  logic cand_keep;
   logic [BXN_W:0] bxn_plus_one;
   logic [BXN_W:0] cand_age_plus_one;
 
   assign bxn_plus_one = {1'b0, bxn} + (BXN_W + 1)'(1);
   assign cand_age_plus_one = {1'b0, cand_age} + (BXN_W + 1)'(1);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bxn_base_r <= '0;
-      bxn_base_match_r <= 1'b0;
-      l1a_inc_r <= '0;
-      l1a_offset_inc_r <= '0;
-      cand_due_r <= 1'b0;
-      cand_keep_r <= 1'b0;
-    end else begin
-      bxn_base_r <= (bxn_plus_one >= {1'b0, i_cfg.orbit_length}) ? '0 : bxn_plus_one[BXN_W-1:0];
-      bxn_base_match_r <= (bxn_base_r == i_cfg.bxn_offset);
-      l1a_inc_r <= l1a_count + L1A_NUM_W'(1);
-      l1a_offset_inc_r <= i_cfg.l1a_offset + L1A_NUM_W'(1);
-      cand_due_r <= cand_valid && (cand_age_plus_one == {1'b0, i_cfg.orbit_length});
-      cand_keep_r <= cand_valid && (cand_age_plus_one < {1'b0, i_cfg.orbit_length});
-    end
-  end
+  assign bxn_base = (bxn_plus_one >= {1'b0, i_cfg.orbit_length}) ? '0 : bxn_plus_one[BXN_W-1:0];
+  assign bxn_base_match = (bxn_base == i_cfg.bxn_offset);
+  assign l1a_inc = l1a_count + L1A_NUM_W'(1);
+  assign l1a_offset_inc = i_cfg.l1a_offset + L1A_NUM_W'(1);
+  assign cand_due = cand_valid && (cand_age_plus_one == {1'b0, i_cfg.orbit_length});
+  assign cand_keep = cand_valid && (cand_age_plus_one < {1'b0, i_cfg.orbit_length});
 
   // bx m, evaluated in phase 3 of bx m+1
   logic bx0;
@@ -180,21 +169,21 @@ module lia_fast
   assign resync = seen[STROBE_RESYNC];
 
   // a bc reset in the same bx is applied before the check
-  assign bx0_match = bx0 && (bc_reset || bxn_base_match_r);
+  assign bx0_match = bx0 && (bc_reset || bxn_base_match);
   assign bx0_mismatch = bx0 && !bx0_match;
 
   // resync clears the candidate before this bx0 is looked at
-  assign realign = i_cfg.auto_resync && bx0_mismatch && cand_due_r && !resync;
+  assign realign = i_cfg.auto_resync && bx0_mismatch && cand_due && !resync;
 
-  assign bxn_now = (bc_reset || realign) ? i_cfg.bxn_offset : bxn_base_r;
+  assign bxn_now = (bc_reset || realign) ? i_cfg.bxn_offset : bxn_base;
 
   // resync acts before an l1a of the same bx
   assign l1a_number = resync ? i_cfg.l1a_offset : l1a_count;
   always_comb begin
     if (resync) begin
-      l1a_count_nxt = l1a ? l1a_offset_inc_r : i_cfg.l1a_offset;
+      l1a_count_nxt = l1a ? l1a_offset_inc : i_cfg.l1a_offset;
     end else begin
-      l1a_count_nxt = l1a ? l1a_inc_r : l1a_count;
+      l1a_count_nxt = l1a ? l1a_inc : l1a_count;
     end
   end
 
@@ -204,7 +193,7 @@ module lia_fast
       cand_nxt = '0;
     end else if (bx0_mismatch) begin
       cand_nxt = {1'b1, BXN_W'(0)};
-    end else if (cand_keep_r) begin
+    end else if (cand_keep) begin
       cand_nxt = {1'b1, cand_age_plus_one[BXN_W-1:0]};
     end
   end

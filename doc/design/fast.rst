@@ -39,9 +39,10 @@ cycle   phase  step
 ======  =====  ==================================================================
 
 The wrapped increment of the BX counter, its comparison with the BXN offset, the two L1A
-increments and the candidate age tests are registered in the phases before phase 3, so phase 3
-holds only multiplexers. The phase 3 of BX 0 evaluates no BX and is skipped by a triplicated
-start flag. The BX counter resets to 4095, whose wrapped increment is 0 for every orbit length.
+increments and the candidate age tests are computed in phase 3 from the voted counters, so the
+copies of a triplicated counter never load from a single register. The phase 3 of BX 0 evaluates
+no BX and is skipped by a triplicated start flag. The BX counter resets to 4095, whose wrapped
+increment is 0 for every orbit length.
 
 Evaluation of BX m
 ------------------
@@ -76,5 +77,3 @@ start flag              1      yes
 strobe filters, dating  5x14   no
 BX record, error flag   53     no
 ======================  =====  ===========
-
-The precomputed values are single copies reloaded every cycle from the voted counters.

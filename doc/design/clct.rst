@@ -230,9 +230,10 @@ HOT_MASK            ceil(NL / 32)                32, the last word fewer
 
 This is 826 bits at seven CFEBs. The mismatch flags of instances not loaded in a cycle are registered, ORed
 and registered again, so the upset flag sets three cycles after a correction and CNT_UPSET counts it a
-cycle later. The clear of CNT_UPSET is delayed by the same three cycles. Every counter is a
-``lia_cfg_counter`` behind registered event inputs. The CFEB counters are generated for the CFEBs present,
-and the addresses of absent CFEBs and strobes 2 and 4 read as zero without flops.
+cycle later. The clear of CNT_UPSET is delayed by the same three cycles and the clear of the upset flag,
+which comes one cycle later, by two, so both remove exactly the corrections up to the cycle of the write.
+Every counter is a ``lia_cfg_counter`` behind registered event inputs. The CFEB counters are generated for
+the CFEBs present, and the addresses of absent CFEBs and strobes 2 and 4 read as zero without flops.
 
 Triplication and resets
 -----------------------

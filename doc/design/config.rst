@@ -55,8 +55,9 @@ Each RW register word is one ``lia_tmr_reg`` that stores only the defined fields
 zero without flops. The hot mask and injector pattern are one instance per 32-bit word and the phase delays
 one per 24-bit word. An instance that is not loaded in a cycle and reports a mismatch has been corrected in
 that cycle. These flags are registered, ORed and registered again, so the upset flag sets three cycles after
-the correction and CNT_UPSET counts it one cycle later. A correction in the cycle of a flag clear keeps
-the flag set.
+the correction and CNT_UPSET counts it one cycle later. The flag clear is delayed by the two cycles from
+the correction to the flag, so a correction before the cycle of the clear is cleared and one in that cycle
+keeps the flag set.
 
 The counter event inputs are registered at the boundary of ``lia_cfg_counters``. Every counter adds its
 increment in a 33-bit sum and holds all ones on a carry, and a clear wins over the increment.

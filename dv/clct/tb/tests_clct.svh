@@ -734,6 +734,9 @@ task automatic test_clct_registers();
   bit [31:0] written[int];
   bit [31:0] data[$];
   bit [31:0] value;
+  int candidates[$];
+  int part = 0;
+  int parts = 1;
   // defined registers and the addresses next to them
   for (int addr = 0; addr < 'h0400; addr++) begin
     if (spec_reg(
@@ -743,9 +746,16 @@ task automatic test_clct_registers();
         ).access != ACCESS_NONE || spec_reg(
             addr + 1
         ).access != ACCESS_NONE)
-      addrs.push_back(addr);
+      candidates.push_back(addr);
   end
-  addrs.push_back(16'hFFFF);
+  candidates.push_back(16'hFFFF);
+
+  // the list is split into PARTS slices of consecutive addresses run as separate tests, because at
+  // seven CFEBs the whole list takes about 17 minutes in the coverage build
+  void'($value$plusargs("PART=%d", part));
+  void'($value$plusargs("PARTS=%d", parts));
+  if (parts < 1 || part < 0 || part >= parts) $fatal(1, "PART=%0d of PARTS=%0d", part, parts);
+  foreach (candidates[i]) if (i * parts / candidates.size() == part) addrs.push_back(candidates[i]);
   address_runs(addrs, first, length);
   read_runs(first, length, values);
   foreach (values[addr]) begin
@@ -785,6 +795,11 @@ task automatic test_clct_registers();
             "%s read %08x, model %08x", reg_name(addr), values[addr], sb.read(addr)));
     end
   end
+  if (part != parts - 1) begin
+    finish_test();
+    return;
+  end
+
   // back to the defaults, then counters and automatic masks with something in them
   start_reset();
   write_reg(ADDR_AUTOMASK_CTRL, 32'h0102_0020);

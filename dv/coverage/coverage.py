@@ -320,57 +320,62 @@ def source_text(root, name, line, cache={}):
     return lines[line - 1].strip() if 0 < line <= len(lines) else ""
 
 
-def build_all(root, build, variants, filelists, jobs, timeout, problems):
-    """One build per testbench and set of macro definitions."""
-    binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(max(len(variants), 1)) as pool:
-        futures = []
-        for top, defines in variants:
+def build_and_run(root, build, runs, filelists, known, jobs, build_timeout, timeout, problems, times):
+    """One build per testbench and set of macro definitions. The runs of a build start as soon as it is
+    done, so that the cores do not wait for the slowest build."""
+    started = time.time()
+    by_variant = collections.OrderedDict()
+    for top, test, seed, args in runs:
+        defines, rest = split_defines(args)
+        by_variant.setdefault((top, defines), []).append((test, seed, rest))
+    data_files = []
+    counts = collections.Counter()
+    with concurrent.futures.ThreadPoolExecutor(max(len(by_variant), 1)) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(jobs) as run_pool:
+        builds = {}
+        for top, defines in by_variant:
             if top not in filelists:
                 problems.append(f"no file list for {top}")
+                counts["skipped"] += len(by_variant[(top, defines)])
                 continue
             variant = (top, defines, filelists[top])
-            futures.append(pool.submit(build_one, root, build, variant, jobs, timeout))
-        for future in futures:
+            builds[build_pool.submit(build_one, root, build, variant, jobs, build_timeout)] = (top, defines)
+
+        run_futures = []
+        for future in concurrent.futures.as_completed(builds):
             name, binary, errors, elapsed, log_path = future.result()
-            if binary:
-                binaries[name] = binary
-                print(f"BUILT {name} {elapsed:.0f}s")
+            variant_runs = by_variant[builds[future]]
+            if not binary:
+                problems.append(f"{name} does not build under Verilator (log {log_path})")
+                print(f"BUILD FAILED {name} {elapsed:.0f}s", flush=True)
+                for line in errors[:10]:
+                    print(f"  {line}")
+                for test, seed, _ in variant_runs:
+                    counts["skipped"] += 1
+                    print(f"NOT RUN {name} {test}.s{seed}: {name} was not built")
                 continue
-            problems.append(f"{name} does not build under Verilator (log {log_path})")
-            print(f"BUILD FAILED {name} {elapsed:.0f}s")
-            for line in errors[:10]:
-                print(f"  {line}")
-    return binaries
+            print(f"BUILT {name} {elapsed:.0f}s", flush=True)
+            for test, seed, rest in variant_runs:
+                run_futures.append(run_pool.submit(run_one, root, build, binary, name, test, seed, rest, timeout))
+        times["builds"] = time.time() - started
 
-
-def run_all(root, build, runs, binaries, known, jobs, timeout, problems):
-    data_files = []
-    passed = failed = expected = skipped = 0
-    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        futures = []
-        for top, test, seed, args in runs:
-            defines, rest = split_defines(args)
-            name = variant_name(top, defines)
-            if name not in binaries:
-                skipped += 1
-                print(f"NOT RUN {name} {test}.s{seed}: {name} was not built")
-                continue
-            futures.append(pool.submit(run_one, root, build, binaries[name], name, test, seed, rest, timeout))
-        for future in futures:
+        for future in concurrent.futures.as_completed(run_futures):
             top, name, status, reason, elapsed, data_path = future.result()
             test = name.rsplit(".s", 1)[0]
             if status == "PASSED":
-                passed += 1
+                counts["passed"] += 1
                 data_files.append(data_path)
-                print(f"PASS {top} {name} {elapsed:.0f}s")
+                print(f"PASS {top} {name} {elapsed:.0f}s", flush=True)
             elif test in known:
-                expected += 1
-                print(f"KNOWN {top} {name}: {reason} -- known issue: {known[test]}")
+                counts["expected"] += 1
+                print(f"KNOWN {top} {name}: {reason} -- known issue: {known[test]}", flush=True)
             else:
-                failed += 1
-                print(f"FAIL {top} {name}: {reason}")
-    print(f"{passed} passed, {failed + expected} failed ({expected} known issues), {skipped} not run")
+                counts["failed"] += 1
+                print(f"FAIL {top} {name}: {reason}", flush=True)
+    times["builds and runs"] = time.time() - started
+
+    failed, expected, skipped = counts["failed"], counts["expected"], counts["skipped"]
+    print(f"{counts['passed']} passed, {failed + expected} failed ({expected} known issues), {skipped} not run")
     if failed:
         problems.append(f"{failed} tests failed under Verilator")
     if skipped:
@@ -612,14 +617,8 @@ def main():
             sys.exit("no test selected")
         known = read_known(options.known)
 
-        # one build per testbench and set of macro definitions, then every run of the list
-        started = time.time()
-        variants = sorted({(top, split_defines(args)[0]) for top, _, _, args in runs})
-        binaries = build_all(root, build, variants, filelists, options.jobs, options.build_timeout, problems)
-        times["build"] = time.time() - started
-        started = time.time()
-        data_files = run_all(root, build, runs, binaries, known, options.jobs, options.timeout, problems)
-        times["runs"] = time.time() - started
+        data_files = build_and_run(root, build, runs, filelists, known, options.jobs, options.build_timeout,
+                                   options.timeout, problems, times)
         if not data_files:
             problems.append("no passing run wrote coverage data")
             return finish(problems, times)
@@ -663,7 +662,7 @@ def testbench_sources(root, filelist):
 
 
 def finish(problems, times):
-    print(" ".join(f"{step} {seconds:.0f}s" for step, seconds in times.items()))
+    print(", ".join(f"{step} {seconds:.0f}s" for step, seconds in times.items()))
     for problem in problems:
         print(f"ERROR {problem}")
     print("coverage FAILED" if problems else "coverage PASSED")

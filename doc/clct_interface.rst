@@ -347,6 +347,10 @@ written value and count nothing. A correction in the cycle in which the upset fl
 set. The phase counter, the BX counter and the automatic mask bits are triplicated in the same way without
 counting.
 
+The detection state of automatic masking (the half-window position and each line's count and low-seen
+bit) is held once. An upset there can set the mask bit of a quiet line, which then stays set until it is
+cleared through AUTOMASK, or can shift the half-window boundaries until the next reset.
+
 Register map
 ------------
 

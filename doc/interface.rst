@@ -497,6 +497,10 @@ set. The phase counter, the BX, ring and L1A counters, the event pointers and
 counts, and the automatic mask bits are triplicated in the same way without counting, so a single upset
 in them is corrected in the next cycle.
 
+The detection state of automatic masking (the half-window position and each channel's count and
+low-seen bit) is held once. An upset there can set the mask bit of a quiet channel, which then stays set
+until it is cleared through AUTOMASK, or can shift the half-window boundaries until the next reset.
+
 Register map
 ------------
 

@@ -289,6 +289,17 @@ module lia_fast
   end
 
 `ifndef SYNTHESIS
+  // checks of the previous cycle need reset high in both cycles, because the values sampled at
+  // the first edge with reset high still predate the reset
+  logic live_r;
+  logic live;
+
+  assign live = i_rst_n && live_r;
+
+  always_ff @(posedge i_clk) begin
+    live_r <= i_rst_n;
+  end
+
   a_phase_wraps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase == PHASE_W'(PHASES - 1)) |=> (phase == '0));
 
@@ -305,7 +316,7 @@ module lia_fast
   )) |-> (phase == '0));
 
   a_record_in_phase4 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_bx_rec != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live && (o_bx_rec != $past(
       o_bx_rec
   )) |-> (phase == PHASE_W'(4)));
 

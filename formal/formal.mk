@@ -1,7 +1,7 @@
 # included from the top Makefile, which provides BUILD and SIM_TEMPLATE
 
 FORMAL_PROOFS := lia_tmr_reg lia_fast_strobe lia_readout_link lia_derand_queue \
-	lia_derand_queue_cover lia_tap lia_clct_triad lia_clct_drift
+	lia_derand_queue_cover lia_tap lia_clct_triad lia_clct_drift lia_clct_input
 FORMAL_BUILD = $(abspath $(BUILD))/formal
 FORMAL_SEED ?= 1
 FORMAL_SIM = $(subst {filelist},formal/lia_formal_tb.f,$(subst {top},lia_formal_tb,$(subst \

@@ -19,6 +19,9 @@ module lia_formal_tb;
   int           triad_holds;
   int           validations;
   int           skips;
+  int           input_releases[5];
+  int           input_hits;
+  int           input_disabled;
   logic         quiet;
 
   // an upset lasts less than a cycle, so it is counted at the clock edge
@@ -38,6 +41,21 @@ module lia_formal_tb;
     skips <= skips + int'(rst_n && u_clct_drift.skipped);
   end
 
+  // decoder releases by the cause of the hold they end, and hits kept or dropped by the enable
+  always @(posedge clk) begin
+    if (u_clct_input.step) begin
+      input_releases[u_clct_input.cause_r] <= input_releases[u_clct_input.cause_r]
+          + $countones(u_clct_input.release_hold);
+    end
+    if (u_clct_input.load) begin
+      input_hits <= input_hits + $countones(u_clct_input.ref_emit_r
+          & ~u_clct_input.mask_history_r[2]);
+      if (!u_clct_input.enable_history_r[2]) begin
+        input_disabled <= input_disabled + $countones(u_clct_input.ref_emit_r);
+      end
+    end
+  end
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -52,6 +70,9 @@ module lia_formal_tb;
     small_full = 0;
     small_lost = 0;
     small_drained = 0;
+    input_releases = '{default: 0};
+    input_hits = 0;
+    input_disabled = 0;
     rst_n = 1'b0;
     stim = {$urandom, $urandom, $urandom, $urandom};
     repeat (4) @(negedge clk);
@@ -77,9 +98,14 @@ module lia_formal_tb;
              small_full, small_lost, small_drained);
     $display("cathode: %0d triad hits, %0d holds, %0d validations, %0d skipped entries",
              triad_hits, triad_holds, validations, skips);
+    $display("cathode input releases: %0d after reset, %0d delay, %0d enable, %0d phase",
+             input_releases[0], input_releases[1], input_releases[2], input_releases[3]);
+    $display("cathode input: %0d hits, %0d triads of a disabled cfeb", input_hits, input_disabled);
     quiet = upsets == 0 || strobes == 0 || words == 0 || lost == 0 || writes == 0
         || small_full == 0 || small_lost == 0 || small_drained == 0 || triad_hits == 0
-        || triad_holds == 0 || validations == 0 || skips == 0;
+        || triad_holds == 0 || validations == 0 || skips == 0 || input_releases[0] == 0
+        || input_releases[1] == 0 || input_releases[2] == 0 || input_releases[3] == 0
+        || input_hits == 0 || input_disabled == 0;
     if (quiet) begin
       $error("a harness saw no traffic of some kind");
     end
@@ -136,6 +162,15 @@ module lia_formal_tb;
   );
 
   lia_clct_drift_check u_clct_drift (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  // every line of the cfeb, where the proof checks two
+  lia_clct_input_check #(
+      .CHECKED(lia_clct_pkg::CFEB_LINES)
+  ) u_clct_input (
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_stim (stim)

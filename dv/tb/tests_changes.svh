@@ -531,6 +531,7 @@ task automatic test_readout_chamber_id_start();
   $display("FIGURE readout_chamber_id_start_new_at_span_start %0d", exact_new_at_start);
   $display("FIGURE readout_chamber_id_start_old_at_span_end %0d", exact_old_at_end);
   $display("FIGURE readout_chamber_id_start_spans_with_change %0d", u_sb.id_span_events);
+  $display("FIGURE readout_chamber_id_start_later_id_taken %0d", u_sb.id_span_later);
   for (int offset = -2; offset <= 2; offset++)
     if (!start_near.exists(offset))
       readout_fail($sformatf("no T1 first shown %0d cycles after a change", offset));

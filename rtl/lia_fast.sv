@@ -272,13 +272,24 @@ module lia_fast
     end
   end
 
+  // bx strobe from a flop, loaded in the last phase and set during reset
+  logic bx_strobe_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bx_strobe_r <= 1'b1;
+    end else begin
+      bx_strobe_r <= (phase == PHASE_W'(PHASES - 1));
+    end
+  end
+
   // outputs
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_phase = phase;
   assign o_bx_free = bx_free;
   assign o_bx_rec = bx_rec_r;
-  assign o_bx_strobe = (phase == '0);
+  assign o_bx_strobe = bx_strobe_r;
 
   always_comb begin
     o_events = '0;
@@ -319,6 +330,9 @@ module lia_fast
   assert property (@(posedge i_clk) disable iff (!i_rst_n) live && (o_bx_rec != $past(
       o_bx_rec
   )) |-> (phase == PHASE_W'(4)));
+
+  a_bx_strobe_in_phase0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bx_strobe == (phase == '0));
 
   a_bx0_error_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_events.bx0_error |-> (phase == PHASE_W'(4)));

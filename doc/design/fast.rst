@@ -8,9 +8,11 @@ its settings as ``fast_cfg_t`` from ``lia_common_pkg``, so the cathode block use
 Time base
 ---------
 
-The phase counter runs 0 to 7 from the first cycle after reset. ``o_bx_strobe`` is phase 0.
-``o_bx_free`` increments in the cycle after phase 7. Both counters are triplicated registers whose
-copies load the voted value plus one, so an upset is corrected in the next cycle.
+The phase counter runs 0 to 7 from the first cycle after reset. ``o_bx_free`` increments in the
+cycle after phase 7. Both counters are triplicated registers whose copies load the voted value plus
+one, so an upset is corrected in the next cycle. ``o_bx_strobe`` is a register set by reset and
+loaded with the test for phase 7, so it is high in every cycle of phase 0 and during reset, and no
+voter lies between it and the port.
 
 Strobe filter
 -------------
@@ -76,4 +78,5 @@ resync candidate        13     yes
 start flag              1      yes
 strobe filters, dating  5x14   no
 BX record, error flag   53     no
+BX strobe               1      no
 ======================  =====  ===========

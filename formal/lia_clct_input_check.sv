@@ -149,6 +149,9 @@ module lia_clct_input_check
   logic [CHECKED-1:0] half_strip;
   logic [CHECKED-1:0][2:0] state;
   logic [CHECKED-1:0][DISTRIP_HALF_STRIPS-1:0] line_persist;
+  logic [CHECKED-1:0][STAGES-1:0] delay_line;
+  logic [CHECKED-1:0][HISTORY-1:0] mask_line;
+  logic [CHECKED-1:0][DISTRIP_HALF_STRIPS-1:0][REMAINING_W-1:0] remaining;
 
   for (genvar k = 0; k < CHECKED; k++) begin : g_line
     localparam int LINE = (CHECKED == 1) ? 0 : k * (CFEB_LINES - 1) / (CHECKED - 1);
@@ -162,6 +165,13 @@ module lia_clct_input_check
     assign strip[k] = u_dut.strip[LINE];
     assign half_strip[k] = u_dut.half_strip[LINE];
     assign state[k] = 3'(u_dut.g_cfeb[0].u_triad.state_r[LINE]);
+    for (genvar d = 0; d < STAGES; d++) begin : g_stage
+      assign delay_line[k][d] = u_dut.g_cfeb[0].u_sample.delay_r[d][LINE];
+    end
+    for (genvar i = 0; i < HISTORY; i++) begin : g_mask
+      assign mask_line[k][i] = u_dut.u_persist.mask_r[i][LINE];
+    end
+    assign remaining[k] = u_dut.u_persist.remaining_r[LINE];
     assign line_persist[k] = persist[LAYER][DISTRIP_HALF_STRIPS*DISTRIP+:DISTRIP_HALF_STRIPS];
   end
 
@@ -427,6 +437,33 @@ module lia_clct_input_check
     end
   end
 
+  // the delay line shifts in phase 2 and the reference history at the bx boundary
+  logic line_match;
+
+  always_comb begin
+    line_match = 1'b1;
+    for (int c = 0; c < CHECKED; c++) begin
+      for (int d = 0; d < STAGES; d++) begin
+        if (phase_r >= DECODE_PHASE) begin
+          line_match &= delay_line[c][d] == taken_history_r[d][c];
+        end else if (d < STAGES - 1) begin
+          line_match &= delay_line[c][d] == taken_history_r[d+1][c];
+        end
+      end
+      line_match &= remaining[c] == ref_remaining_r[c];
+      for (int i = 0; i < HISTORY; i++) begin
+        line_match &= mask_line[c][i] == mask_history_r[i][c];
+      end
+    end
+    if (phase_r >= DECODE_PHASE) begin
+      line_match &= u_dut.g_cfeb[0].u_sample.real_r == after_reset_r;
+      line_match &= u_dut.g_cfeb[0].u_sample.changed_r == phase_moved_r;
+    end else begin
+      line_match &= u_dut.g_cfeb[0].u_sample.real_r[STAGES-2:0] == after_reset_r[STAGES-1:1];
+      line_match &= u_dut.g_cfeb[0].u_sample.changed_r[STAGES-2:0] == phase_moved_r[STAGES-1:1];
+    end
+  end
+
   // last cause of a hold and releases, counted by the harness simulation
   logic [2:0] cause_r;
   logic [CHECKED-1:0] release_hold;
@@ -470,6 +507,7 @@ module lia_clct_input_check
       assert (persist_model);
       assert (disabled_quiet);
       assert (state_match == '1);
+      assert (line_match);
     end
   end
 `else
@@ -499,6 +537,9 @@ module lia_clct_input_check
 
   a_input_state_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_match == '1);
+
+  a_input_line_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_match);
 `endif
 
 endmodule

@@ -522,7 +522,9 @@ task automatic test_trig_mask();
   int bx;
   int out;
   wait_bx(4);
-  foreach (keys[i]) keys[i] = 20 * i + 10 + $urandom_range(5, 0);
+
+  // one key in each quarter of the chamber, so that no two share a masked channel at two slices
+  foreach (keys[i]) keys[i] = i * chamber.num_keys() / 4 + chamber.num_keys() / 8 + $urandom_range(2, 0);
 
   // two masked layers at keys 0 and 2, three at keys 1 and 3
   foreach (keys[i]) begin

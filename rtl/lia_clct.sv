@@ -9,24 +9,24 @@ module lia_clct
     localparam int NUM_HALF_STRIPS = NUM_CFEBS * CFEB_HALF_STRIPS,
     localparam int NUM_KEYS        = NUM_HALF_STRIPS
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // comparators
-    input  logic [NUM_LINES-1:0] i_comparator,
+    input  logic [         NUM_LINES-1:0] i_comparator,
     // fast control
-    input  logic                 i_bx0,
-    input  logic                 i_bc_reset,
-    input  logic                 i_resync,
+    input  logic                          i_bx0,
+    input  logic                          i_bc_reset,
+    input  logic                          i_resync,
     // jtag
-    input  logic                 i_tck,
-    input  logic                 i_tms,
-    input  logic                 i_tdi,
-    input  logic                 i_trst_n,
-    output logic                 o_tdo,
-    output logic                 o_tdo_en,
+    input  logic                          i_tck,
+    input  logic                          i_tms,
+    input  logic                          i_tdi,
+    input  logic                          i_trst_n,
+    output logic                          o_tdo,
+    output logic                          o_tdo_en,
     // trigger
-    output logic [         39:0] o_clct,
-    output logic                 o_bx_strobe
+    output logic [$bits(clct_word_t)-1:0] o_clct,
+    output logic                          o_bx_strobe
 );
 
   // timing
@@ -47,9 +47,9 @@ module lia_clct
   // comparator input
   logic [NUM_LAYERS-1:0][NUM_HALF_STRIPS-1:0] persist;
   logic [NUM_LINES-1:0] automask;
-  logic [NUM_CFEBS-1:0][5:0] triads;
+  logic [NUM_CFEBS-1:0][TRIAD_COUNT_W-1:0] triads;
   logic [NUM_CFEBS-1:0][PHASES-1:0] transitions;
-  logic [9:0] newly_masked;
+  logic [NEWLY_MASKED_W-1:0] newly_masked;
 
   // trigger
   clct_cand_t [NUM_KEYS-1:0] cand;

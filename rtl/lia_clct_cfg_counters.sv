@@ -7,21 +7,21 @@ module lia_clct_cfg_counters
     localparam int OFFSET_W    = 7,
     localparam int NUM_OFFSETS = 1 << OFFSET_W
 ) (
-    input  logic                                            i_clk,
-    input  logic                                            i_rst_n,
-    input  logic                                            i_apply,
-    input  logic              [           15:0]             i_addr,
+    input  logic                                                            i_clk,
+    input  logic                                                            i_rst_n,
+    input  logic                                                            i_apply,
+    input  logic              [TAP_ADDRESS_LENGTH-1:0]                      i_addr,
     // accepted strobes and the l1a and test pulse slots have no counters here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fast_events_t                                    i_fast_events,
+    input  fast_events_t                                                    i_fast_events,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  clct_trig_events_t                               i_trig_events,
-    input  logic              [            9:0]             i_newly_masked,
-    input  logic              [  NUM_CFEBS-1:0][       5:0] i_triads,
-    input  logic              [  NUM_CFEBS-1:0][PHASES-1:0] i_transitions,
-    input  logic                                            i_upset,
+    input  clct_trig_events_t                                               i_trig_events,
+    input  logic              [    NEWLY_MASKED_W-1:0]                      i_newly_masked,
+    input  logic              [         NUM_CFEBS-1:0][  TRIAD_COUNT_W-1:0] i_triads,
+    input  logic              [         NUM_CFEBS-1:0][         PHASES-1:0] i_transitions,
+    input  logic                                                            i_upset,
     // indexed by address offset from CNT_PRETRIG, unused offsets read 0
-    output logic              [NUM_OFFSETS-1:0][      31:0] o_counts
+    output logic              [       NUM_OFFSETS-1:0][TAP_DATA_LENGTH-1:0] o_counts
 );
 
   localparam int PRETRIG = int'(LIA_CLCT_REG_CNT_PRETRIG[OFFSET_W-1:0]);
@@ -34,8 +34,8 @@ module lia_clct_cfg_counters
   localparam int TOO_WIDE = int'(LIA_CLCT_REG_CNT_TOO_WIDE[OFFSET_W-1:0]);
   localparam int TRIADS = int'(LIA_CLCT_REG_CNT_TRIADS[OFFSET_W-1:0]);
   localparam int TRANSITIONS = int'(LIA_CLCT_REG_CNT_TRANSITIONS[OFFSET_W-1:0]);
-  localparam int EVENT_INC_W = 10;
-  localparam int TRIADS_INC_W = 6;
+  localparam int EVENT_INC_W = NEWLY_MASKED_W;
+  localparam int TRIADS_INC_W = TRIAD_COUNT_W;
   localparam int NUM_EVENTS = AUTOMASKED + 1;
 
   // offsets without a counter leave their clears unread
@@ -46,11 +46,12 @@ module lia_clct_cfg_counters
   logic [NUM_EVENTS-1:0][EVENT_INC_W-1:0] event_inc;
 
   logic pretrig_r;
-  logic [1:0] clcts_r;
+  logic [CLCT_COUNT_W-1:0] clcts_r;
   logic skipped_r;
   logic bx0_error_r;
   logic upset_r;
-  logic [9:0] newly_masked_r;
+  logic [NEWLY_MASKED_W-1:0] newly_masked_r;
+  // the l1a and test pulse bits are registered with the others and never counted
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_STROBES-1:0] glitch_r;
   logic [NUM_STROBES-1:0] too_wide_r;

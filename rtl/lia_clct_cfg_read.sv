@@ -5,23 +5,23 @@ module lia_clct_cfg_read
 #(
     parameter  int NUM_CFEBS   = 7,
     localparam int NUM_LINES   = NUM_CFEBS * CFEB_LINES,
-    localparam int MASK_WORDS  = (NUM_LINES + 31) / 32,
+    localparam int MASK_WORDS  = (NUM_LINES + TAP_DATA_LENGTH - 1) / TAP_DATA_LENGTH,
     localparam int COUNT_SHIFT = 7
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic                                   i_rd_req,
-    input  logic      [                15:0]       i_rd_addr,
-    output logic                                   o_rd_valid,
-    output logic      [                31:0]       o_rd_data,
+    input  logic                                                    i_clk,
+    input  logic                                                    i_rst_n,
+    input  logic                                                    i_rd_req,
+    input  logic      [TAP_ADDRESS_LENGTH-1:0]                      i_rd_addr,
+    output logic                                                    o_rd_valid,
+    output logic      [   TAP_DATA_LENGTH-1:0]                      o_rd_data,
     // sources
-    input  clct_cfg_t                              i_cfg,
-    input  cfeb_cfg_t [       NUM_CFEBS-1:0]       i_cfeb_cfg,
-    input  logic      [                31:0]       i_scratch,
-    input  logic      [                31:0]       i_status,
-    input  logic      [       NUM_LINES-1:0]       i_hot_mask,
-    input  logic      [       NUM_LINES-1:0]       i_automask,
-    input  logic      [(1<<COUNT_SHIFT)-1:0][31:0] i_counts
+    input  clct_cfg_t                                               i_cfg,
+    input  cfeb_cfg_t [         NUM_CFEBS-1:0]                      i_cfeb_cfg,
+    input  logic      [   TAP_DATA_LENGTH-1:0]                      i_scratch,
+    input  logic      [   TAP_DATA_LENGTH-1:0]                      i_status,
+    input  logic      [         NUM_LINES-1:0]                      i_hot_mask,
+    input  logic      [         NUM_LINES-1:0]                      i_automask,
+    input  logic      [  (1<<COUNT_SHIFT)-1:0][TAP_DATA_LENGTH-1:0] i_counts
 );
 
   localparam int ARRAY_SHIFT = 7;
@@ -45,17 +45,17 @@ module lia_clct_cfg_read
   area_e area;
   area_e area_r;
   logic valid_r;
-  logic [31:0] control_word;
-  logic [31:0] pattern_word;
-  logic [31:0] mask_word;
-  logic [31:0] control_word_r;
-  logic [31:0] pattern_word_r;
-  logic [31:0] mask_word_r;
-  logic [31:0] count_word_r;
+  logic [TAP_DATA_LENGTH-1:0] control_word;
+  logic [TAP_DATA_LENGTH-1:0] pattern_word;
+  logic [TAP_DATA_LENGTH-1:0] mask_word;
+  logic [TAP_DATA_LENGTH-1:0] control_word_r;
+  logic [TAP_DATA_LENGTH-1:0] pattern_word_r;
+  logic [TAP_DATA_LENGTH-1:0] mask_word_r;
+  logic [TAP_DATA_LENGTH-1:0] count_word_r;
   logic out_valid_r;
-  logic [31:0] out_data_r;
-  logic [MASK_WORDS*32-1:0] hot_mask_words;
-  logic [MASK_WORDS*32-1:0] automask_words;
+  logic [TAP_DATA_LENGTH-1:0] out_data_r;
+  logic [MASK_WORDS*TAP_DATA_LENGTH-1:0] hot_mask_words;
+  logic [MASK_WORDS*TAP_DATA_LENGTH-1:0] automask_words;
   logic [PATTERN_INDEX_W-1:0] pattern_index;
   logic [ARRAY_SHIFT-1:0] array_index;
 
@@ -199,10 +199,10 @@ module lia_clct_cfg_read
     for (int w = 0; w < MASK_WORDS; w++) begin
       if (int'(array_index) == w) begin
         if (area == AREA_HOT_MASK) begin
-          mask_word = hot_mask_words[32*w+:32];
+          mask_word = hot_mask_words[TAP_DATA_LENGTH*w+:TAP_DATA_LENGTH];
         end
         if (area == AREA_AUTOMASK) begin
-          mask_word = automask_words[32*w+:32];
+          mask_word = automask_words[TAP_DATA_LENGTH*w+:TAP_DATA_LENGTH];
         end
       end
     end

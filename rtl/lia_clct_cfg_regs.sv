@@ -5,20 +5,20 @@ module lia_clct_cfg_regs
 #(
     parameter  int NUM_CFEBS  = 7,
     localparam int NUM_LINES  = NUM_CFEBS * CFEB_LINES,
-    localparam int MASK_WORDS = (NUM_LINES + 31) / 32
+    localparam int MASK_WORDS = (NUM_LINES + TAP_DATA_LENGTH - 1) / TAP_DATA_LENGTH
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_apply,
-    input  logic      [         15:0] i_addr,
-    input  logic      [         31:0] i_data,
-    input  logic                      i_clear_upset,
-    output clct_cfg_t                 o_cfg,
-    output cfeb_cfg_t [NUM_CFEBS-1:0] o_cfeb_cfg,
-    output logic      [         31:0] o_scratch,
-    output logic      [NUM_LINES-1:0] o_hot_mask,
-    output logic                      o_upset,
-    output logic                      o_upset_flag
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_apply,
+    input  logic      [TAP_ADDRESS_LENGTH-1:0] i_addr,
+    input  logic      [   TAP_DATA_LENGTH-1:0] i_data,
+    input  logic                               i_clear_upset,
+    output clct_cfg_t                          o_cfg,
+    output cfeb_cfg_t [         NUM_CFEBS-1:0] o_cfeb_cfg,
+    output logic      [   TAP_DATA_LENGTH-1:0] o_scratch,
+    output logic      [         NUM_LINES-1:0] o_hot_mask,
+    output logic                               o_upset,
+    output logic                               o_upset_flag
 );
 
   // instance index of every triplicated register
@@ -32,32 +32,6 @@ module lia_clct_cfg_regs
   localparam int R_PATTERN = R_CFEB_CTRL + NUM_CFEBS;
   localparam int R_HOT_MASK = R_PATTERN + NUM_PATTERNS * NUM_LAYERS;
   localparam int NUM_REGS = R_HOT_MASK + MASK_WORDS;
-
-  typedef struct packed {
-    logic        enable;
-    logic [5:0]  hot_threshold;
-    logic [15:0] window;
-  } automask_ctrl_t;
-
-  typedef struct packed {
-    logic [2:0]           ghost_distance;
-    logic [3:0]           drift_delay;
-    logic [PATTERN_W-1:0] valid_min_pattern;
-    logic [2:0]           valid_threshold;
-    logic [PATTERN_W-1:0] pretrig_min_pattern;
-    logic [2:0]           pretrig_threshold;
-  } trig_ctrl_t;
-
-  typedef struct packed {
-    logic       auto_resync;
-    logic [3:0] max_width;
-    logic [3:0] min_width;
-  } fast_ctrl_t;
-
-  typedef struct packed {
-    logic [BXN_W-1:0] bxn_offset;
-    logic [BXN_W-1:0] length;
-  } orbit_t;
 
   localparam automask_ctrl_t AUTOMASK_CTRL_RESET = '{
       enable: CLCT_CFG_DEFAULT.automask_enable,
@@ -85,7 +59,7 @@ module lia_clct_cfg_regs
   logic [NUM_REGS-1:0] load;
   logic [NUM_REGS-1:0] mismatch;
 
-  logic [3:0] persistence_q;
+  logic [LIA_CLCT_INPUT_CTRL_PERSISTENCE_BITS-1:0] persistence_q;
   automask_ctrl_t automask_ctrl_d;
   automask_ctrl_t automask_ctrl_q;
   trig_ctrl_t trig_ctrl_d;
@@ -203,7 +177,7 @@ module lia_clct_cfg_regs
 
   // control registers
   lia_tmr_reg #(
-      .WIDTH(32),
+      .WIDTH(TAP_DATA_LENGTH),
       .RESET_VALUE('0)
   ) u_scratch (
       .i_clk(i_clk),
@@ -308,7 +282,8 @@ module lia_clct_cfg_regs
 
   // hot mask, the last word holds only the remaining lines
   for (genvar w = 0; w < MASK_WORDS; w++) begin : g_hot_mask
-    localparam int BITS = (NUM_LINES - 32 * w < 32) ? NUM_LINES - 32 * w : 32;
+    localparam int FIRST = TAP_DATA_LENGTH * w;
+    localparam int BITS = (NUM_LINES - FIRST < TAP_DATA_LENGTH) ? NUM_LINES - FIRST : TAP_DATA_LENGTH;
 
     lia_tmr_reg #(
         .WIDTH(BITS),
@@ -318,7 +293,7 @@ module lia_clct_cfg_regs
         .i_rst_n(i_rst_n),
         .i_load(load[R_HOT_MASK+w]),
         .i_d(i_data[BITS-1:0]),
-        .o_q(o_hot_mask[32*w+:BITS]),
+        .o_q(o_hot_mask[FIRST+:BITS]),
         .o_mismatch(mismatch[R_HOT_MASK+w])
     );
   end

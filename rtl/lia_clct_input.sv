@@ -6,22 +6,22 @@ module lia_clct_input
     localparam int NUM_LINES       = CFEB_LINES * NUM_CFEBS,
     localparam int NUM_HALF_STRIPS = CFEB_HALF_STRIPS * NUM_CFEBS
 ) (
-    input  logic                                            i_clk,
-    input  logic                                            i_rst_n,
-    input  logic      [   PHASE_W-1:0]                      i_phase,
-    input  logic      [ NUM_LINES-1:0]                      i_comparator,
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic      [       PHASE_W-1:0]                      i_phase,
+    input  logic      [     NUM_LINES-1:0]                      i_comparator,
     // the shared configuration is read field by field
     /* verilator lint_off UNUSEDSIGNAL */
-    input  clct_cfg_t                                       i_cfg,
+    input  clct_cfg_t                                           i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  cfeb_cfg_t [ NUM_CFEBS-1:0]                      i_cfeb_cfg,
-    input  logic      [ NUM_LINES-1:0]                      i_hot_mask,
-    input  logic      [ NUM_LINES-1:0]                      i_automask_clear,
-    output logic      [NUM_LAYERS-1:0][NUM_HALF_STRIPS-1:0] o_persist,
-    output logic      [ NUM_LINES-1:0]                      o_automask,
-    output logic      [ NUM_CFEBS-1:0][                5:0] o_triads,
-    output logic      [ NUM_CFEBS-1:0][         PHASES-1:0] o_transitions,
-    output logic      [           9:0]                      o_newly_masked
+    input  cfeb_cfg_t [     NUM_CFEBS-1:0]                      i_cfeb_cfg,
+    input  logic      [     NUM_LINES-1:0]                      i_hot_mask,
+    input  logic      [     NUM_LINES-1:0]                      i_automask_clear,
+    output logic      [    NUM_LAYERS-1:0][NUM_HALF_STRIPS-1:0] o_persist,
+    output logic      [     NUM_LINES-1:0]                      o_automask,
+    output logic      [     NUM_CFEBS-1:0][  TRIAD_COUNT_W-1:0] o_triads,
+    output logic      [     NUM_CFEBS-1:0][         PHASES-1:0] o_transitions,
+    output logic      [NEWLY_MASKED_W-1:0]                      o_newly_masked
 );
 
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
@@ -30,7 +30,7 @@ module lia_clct_input
   localparam logic [14:0] HALF_WINDOW_DEFAULT = CLCT_CFG_DEFAULT.automask_window[15:1];
 
   // settings of the previous bx
-  logic [NUM_CFEBS-1:0][2:0] delay_previous_r;
+  logic [NUM_CFEBS-1:0][BX_DELAY_W-1:0] delay_previous_r;
   logic [NUM_CFEBS-1:0] enable_previous_r;
   logic [NUM_CFEBS-1:0] hold_r;
   logic [NUM_LINES-1:0] setting_mask_r;
@@ -119,6 +119,7 @@ module lia_clct_input
 
   lia_input_automask #(
       .NUM_CHANNELS(NUM_LINES),
+      .NEWLY_MASKED_W(NEWLY_MASKED_W),
       .CAPTURE_PHASE(AUTOMASK_PHASE),
       .HALF_WINDOW_DEFAULT(HALF_WINDOW_DEFAULT)
   ) u_automask (

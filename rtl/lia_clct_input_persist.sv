@@ -6,15 +6,15 @@ module lia_clct_input_persist
     localparam int NUM_LINES       = CFEB_LINES * NUM_CFEBS,
     localparam int NUM_HALF_STRIPS = CFEB_HALF_STRIPS * NUM_CFEBS
 ) (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  logic [   PHASE_W-1:0]                      i_phase,
-    input  logic [ NUM_LINES-1:0]                      i_mask,
-    input  logic [ NUM_LINES-1:0]                      i_done,
-    input  logic [ NUM_LINES-1:0]                      i_strip,
-    input  logic [ NUM_LINES-1:0]                      i_half_strip,
-    input  logic [           3:0]                      i_persistence,
-    output logic [NUM_LAYERS-1:0][NUM_HALF_STRIPS-1:0] o_persist
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic [      PHASE_W-1:0]                      i_phase,
+    input  logic [    NUM_LINES-1:0]                      i_mask,
+    input  logic [    NUM_LINES-1:0]                      i_done,
+    input  logic [    NUM_LINES-1:0]                      i_strip,
+    input  logic [    NUM_LINES-1:0]                      i_half_strip,
+    input  logic [PERSISTENCE_W-1:0]                      i_persistence,
+    output logic [   NUM_LAYERS-1:0][NUM_HALF_STRIPS-1:0] o_persist
 );
 
   localparam logic [PHASE_W-1:0] MASK_PHASE = PHASE_W'(3);

@@ -3,18 +3,18 @@ module lia_clct_input_sample
   import lia_clct_pkg::*;
 #(
     parameter  int WIDTH  = CFEB_LINES,
-    localparam int STAGES = 8
+    localparam int STAGES = 2 ** BX_DELAY_W
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic [  WIDTH-1:0] i_comparator,
-    input  logic [PHASE_W-1:0] i_phase,
-    input  logic [PHASE_W-1:0] i_sample_phase,
-    input  logic [        2:0] i_bx_delay,
-    output logic [  WIDTH-1:0] o_bits,
-    output logic               o_real,
-    output logic               o_phase_changed,
-    output logic [ PHASES-1:0] o_transitions
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic [     WIDTH-1:0] i_comparator,
+    input  logic [   PHASE_W-1:0] i_phase,
+    input  logic [   PHASE_W-1:0] i_sample_phase,
+    input  logic [BX_DELAY_W-1:0] i_bx_delay,
+    output logic [     WIDTH-1:0] o_bits,
+    output logic                  o_real,
+    output logic                  o_phase_changed,
+    output logic [    PHASES-1:0] o_transitions
 );
 
   localparam logic [PHASE_W-1:0] LATCH_PHASE = PHASE_W'(1);

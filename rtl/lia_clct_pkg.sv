@@ -18,6 +18,17 @@ package lia_clct_pkg;
   localparam int LAYERS_W = 3;
   localparam int DRIFT_SLOTS = 16;
 
+  // settings and counts
+  localparam int BX_DELAY_W = 3;
+  localparam int PERSISTENCE_W = 4;
+  localparam int AUTOMASK_WINDOW_W = 16;
+  localparam int HOT_THRESHOLD_W = 6;
+  localparam int DRIFT_DELAY_W = $clog2(DRIFT_SLOTS);
+  localparam int GHOST_DISTANCE_W = 3;
+  localparam int TRIAD_COUNT_W = $clog2(CFEB_LINES + 1);
+  localparam int NEWLY_MASKED_W = 10;
+  localparam int CLCT_COUNT_W = 2;
+
   // clct word
   localparam int CLCT_KEY_W = 8;
   localparam int CLCT_BXN_W = 5;
@@ -50,12 +61,12 @@ package lia_clct_pkg;
 
   // per cfeb timing, voted
   typedef struct packed {
-    logic                 enable;
-    logic [2:0]           bx_delay;
-    logic [PHASE_W-1:0]   sample_phase;
+    logic                  enable;
+    logic [BX_DELAY_W-1:0] bx_delay;
+    logic [PHASE_W-1:0]    sample_phase;
   } cfeb_cfg_t;
 
-  localparam cfeb_cfg_t CFEB_CFG_DEFAULT = '{enable: 1'b1, bx_delay: 3'd0, sample_phase: '0};
+  localparam cfeb_cfg_t CFEB_CFG_DEFAULT = '{enable: 1'b1, bx_delay: '0, sample_phase: '0};
 
   // power-up patterns, layer 5 first; each layer is its centre and two neighbours
   localparam pattern_t PATTERN_STRAIGHT = {11'h070, 11'h070, 11'h070, 11'h020, 11'h070, 11'h070};
@@ -67,18 +78,18 @@ package lia_clct_pkg;
   // voted configuration of the cathode block
   typedef struct packed {
     // comparator input
-    logic [3:0]                        persistence;
+    logic [PERSISTENCE_W-1:0]          persistence;
     logic                              automask_enable;
-    logic [15:0]                       automask_window;
-    logic [5:0]                        hot_threshold;
+    logic [AUTOMASK_WINDOW_W-1:0]      automask_window;
+    logic [HOT_THRESHOLD_W-1:0]        hot_threshold;
     // pattern finder, ghost cancellation
     pattern_t [NUM_PATTERNS-1:0]       patterns;
-    logic [2:0]                        pretrig_threshold;
+    logic [LAYERS_W-1:0]               pretrig_threshold;
     logic [PATTERN_W-1:0]              pretrig_min_pattern;
-    logic [2:0]                        valid_threshold;
+    logic [LAYERS_W-1:0]               valid_threshold;
     logic [PATTERN_W-1:0]              valid_min_pattern;
-    logic [3:0]                        drift_delay;
-    logic [2:0]                        ghost_distance;
+    logic [DRIFT_DELAY_W-1:0]          drift_delay;
+    logic [GHOST_DISTANCE_W-1:0]       ghost_distance;
     // fast control
     fast_cfg_t                         fast;
   } clct_cfg_t;
@@ -102,9 +113,9 @@ package lia_clct_pkg;
 
   // trigger event pulses for the counters
   typedef struct packed {
-    logic       pretrig;
-    logic       skipped;
-    logic [1:0] clcts;
+    logic                    pretrig;
+    logic                    skipped;
+    logic [CLCT_COUNT_W-1:0] clcts;
   } clct_trig_events_t;
 
 endpackage

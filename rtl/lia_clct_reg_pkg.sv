@@ -82,28 +82,28 @@ package lia_clct_reg_pkg;
 
   // INPUT_CTRL
   localparam int LIA_CLCT_INPUT_CTRL_PERSISTENCE_SHIFT = 0;
-  localparam int LIA_CLCT_INPUT_CTRL_PERSISTENCE_BITS = 4;
+  localparam int LIA_CLCT_INPUT_CTRL_PERSISTENCE_BITS = PERSISTENCE_W;
 
   // AUTOMASK_CTRL
   localparam int LIA_CLCT_AUTOMASK_CTRL_WINDOW_SHIFT = 0;
-  localparam int LIA_CLCT_AUTOMASK_CTRL_WINDOW_BITS = 16;
+  localparam int LIA_CLCT_AUTOMASK_CTRL_WINDOW_BITS = AUTOMASK_WINDOW_W;
   localparam int LIA_CLCT_AUTOMASK_CTRL_HOT_THRESHOLD_SHIFT = 16;
-  localparam int LIA_CLCT_AUTOMASK_CTRL_HOT_THRESHOLD_BITS = 6;
+  localparam int LIA_CLCT_AUTOMASK_CTRL_HOT_THRESHOLD_BITS = HOT_THRESHOLD_W;
   localparam int LIA_CLCT_AUTOMASK_CTRL_ENABLE_SHIFT = 24;
 
   // TRIG_CTRL
   localparam int LIA_CLCT_TRIG_CTRL_PRETRIG_THRESHOLD_SHIFT = 0;
-  localparam int LIA_CLCT_TRIG_CTRL_PRETRIG_THRESHOLD_BITS = 3;
+  localparam int LIA_CLCT_TRIG_CTRL_PRETRIG_THRESHOLD_BITS = LAYERS_W;
   localparam int LIA_CLCT_TRIG_CTRL_PRETRIG_MIN_PATTERN_SHIFT = 4;
-  localparam int LIA_CLCT_TRIG_CTRL_PRETRIG_MIN_PATTERN_BITS = 3;
+  localparam int LIA_CLCT_TRIG_CTRL_PRETRIG_MIN_PATTERN_BITS = PATTERN_W;
   localparam int LIA_CLCT_TRIG_CTRL_VALID_THRESHOLD_SHIFT = 8;
-  localparam int LIA_CLCT_TRIG_CTRL_VALID_THRESHOLD_BITS = 3;
+  localparam int LIA_CLCT_TRIG_CTRL_VALID_THRESHOLD_BITS = LAYERS_W;
   localparam int LIA_CLCT_TRIG_CTRL_VALID_MIN_PATTERN_SHIFT = 12;
-  localparam int LIA_CLCT_TRIG_CTRL_VALID_MIN_PATTERN_BITS = 3;
+  localparam int LIA_CLCT_TRIG_CTRL_VALID_MIN_PATTERN_BITS = PATTERN_W;
   localparam int LIA_CLCT_TRIG_CTRL_DRIFT_DELAY_SHIFT = 16;
-  localparam int LIA_CLCT_TRIG_CTRL_DRIFT_DELAY_BITS = 4;
+  localparam int LIA_CLCT_TRIG_CTRL_DRIFT_DELAY_BITS = DRIFT_DELAY_W;
   localparam int LIA_CLCT_TRIG_CTRL_GHOST_DISTANCE_SHIFT = 20;
-  localparam int LIA_CLCT_TRIG_CTRL_GHOST_DISTANCE_BITS = 3;
+  localparam int LIA_CLCT_TRIG_CTRL_GHOST_DISTANCE_BITS = GHOST_DISTANCE_W;
 
   // FAST_CTRL
   localparam int LIA_CLCT_FAST_CTRL_STROBE_MIN_WIDTH_SHIFT = 0;
@@ -122,12 +122,39 @@ package lia_clct_reg_pkg;
   localparam int LIA_CLCT_CFEB_CTRL_SAMPLE_PHASE_SHIFT = 0;
   localparam int LIA_CLCT_CFEB_CTRL_SAMPLE_PHASE_BITS = PHASE_W;
   localparam int LIA_CLCT_CFEB_CTRL_BX_DELAY_SHIFT = 4;
-  localparam int LIA_CLCT_CFEB_CTRL_BX_DELAY_BITS = 3;
+  localparam int LIA_CLCT_CFEB_CTRL_BX_DELAY_BITS = BX_DELAY_W;
   localparam int LIA_CLCT_CFEB_CTRL_ENABLE_SHIFT = 8;
 
   // PATTERN, bit o + LIA_CLCT_PATTERN_REACH selects half-strip offset o
   localparam int LIA_CLCT_PATTERN_MASK_SHIFT = 0;
   localparam int LIA_CLCT_PATTERN_MASK_BITS = PATTERN_OFFSETS;
+
+  // layouts of the triplicated register copies
+  typedef struct packed {
+    logic                                                 enable;
+    logic [LIA_CLCT_AUTOMASK_CTRL_HOT_THRESHOLD_BITS-1:0] hot_threshold;
+    logic [LIA_CLCT_AUTOMASK_CTRL_WINDOW_BITS-1:0]        window;
+  } automask_ctrl_t;
+
+  typedef struct packed {
+    logic [LIA_CLCT_TRIG_CTRL_GHOST_DISTANCE_BITS-1:0]      ghost_distance;
+    logic [LIA_CLCT_TRIG_CTRL_DRIFT_DELAY_BITS-1:0]         drift_delay;
+    logic [LIA_CLCT_TRIG_CTRL_VALID_MIN_PATTERN_BITS-1:0]   valid_min_pattern;
+    logic [LIA_CLCT_TRIG_CTRL_VALID_THRESHOLD_BITS-1:0]     valid_threshold;
+    logic [LIA_CLCT_TRIG_CTRL_PRETRIG_MIN_PATTERN_BITS-1:0] pretrig_min_pattern;
+    logic [LIA_CLCT_TRIG_CTRL_PRETRIG_THRESHOLD_BITS-1:0]   pretrig_threshold;
+  } trig_ctrl_t;
+
+  typedef struct packed {
+    logic                                                auto_resync;
+    logic [LIA_CLCT_FAST_CTRL_STROBE_MAX_WIDTH_BITS-1:0] max_width;
+    logic [LIA_CLCT_FAST_CTRL_STROBE_MIN_WIDTH_BITS-1:0] min_width;
+  } fast_ctrl_t;
+
+  typedef struct packed {
+    logic [LIA_CLCT_ORBIT_BXN_OFFSET_BITS-1:0] bxn_offset;
+    logic [LIA_CLCT_ORBIT_LENGTH_BITS-1:0]     length;
+  } orbit_t;
 
   // field masks in place
   localparam logic [31:0] LIA_CLCT_ID_REVISION_MASK = clct_field_mask(

@@ -2,20 +2,21 @@ module lia_input_automask
   import lia_common_pkg::*;
 #(
     parameter int                 NUM_CHANNELS        = 672,
+    parameter int                 NEWLY_MASKED_W      = 10,
     parameter logic [PHASE_W-1:0] CAPTURE_PHASE       = 3'd4,
     parameter logic [       14:0] HALF_WINDOW_DEFAULT = 15'd512
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic [     PHASE_W-1:0] i_phase,
-    input  logic                    i_enable,
-    input  logic [            14:0] i_half_window,
-    input  logic [             5:0] i_hot_threshold,
-    input  logic [NUM_CHANNELS-1:0] i_filtered,
-    input  logic [NUM_CHANNELS-1:0] i_edges,
-    input  logic [NUM_CHANNELS-1:0] i_clear,
-    output logic [NUM_CHANNELS-1:0] o_automask,
-    output logic [             9:0] o_newly_masked
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic [       PHASE_W-1:0] i_phase,
+    input  logic                      i_enable,
+    input  logic [              14:0] i_half_window,
+    input  logic [               5:0] i_hot_threshold,
+    input  logic [  NUM_CHANNELS-1:0] i_filtered,
+    input  logic [  NUM_CHANNELS-1:0] i_edges,
+    input  logic [  NUM_CHANNELS-1:0] i_clear,
+    output logic [  NUM_CHANNELS-1:0] o_automask,
+    output logic [NEWLY_MASKED_W-1:0] o_newly_masked
 );
 
   localparam int HALF_W = 15;
@@ -102,8 +103,8 @@ module lia_input_automask
       .i_load(1'b1),
       .i_d((automask & ~i_clear) | set),
       .o_q(automask),
-      /* verilator lint_off PINCONNECTEMPTY */
       // corrections of status bits are not configuration upsets
+      /* verilator lint_off PINCONNECTEMPTY */
       .o_mismatch()
       /* verilator lint_on PINCONNECTEMPTY */
   );
@@ -121,8 +122,8 @@ module lia_input_automask
   logic [NUM_SUMS*SUM_GROUPS-1:0][4:0] group_count;
   logic [NUM_SUMS-1:0][6:0] sum_count_r;
   logic [NUM_SUMS-1:0][6:0] sum_count;
-  logic [9:0] total_count_r;
-  logic [9:0] total_count;
+  logic [NEWLY_MASKED_W-1:0] total_count_r;
+  logic [NEWLY_MASKED_W-1:0] total_count;
 
   always_comb begin
     newly_padded = '0;
@@ -137,7 +138,7 @@ module lia_input_automask
     end
     total_count = '0;
     for (int s = 0; s < NUM_SUMS; s++) begin
-      total_count = total_count + 10'(sum_count_r[s]);
+      total_count = total_count + NEWLY_MASKED_W'(sum_count_r[s]);
     end
   end
 
@@ -155,22 +156,24 @@ module lia_input_automask
     end
   end
 
-  if (NUM_CHANNELS < 1 || NUM_CHANNELS > 1023) begin : g_unsupported
-    $error("lia_input_automask: %0d channels overflow the 10-bit count", NUM_CHANNELS);
+  if (NUM_CHANNELS < 1 || NUM_CHANNELS >= 2 ** NEWLY_MASKED_W) begin : g_unsupported
+    $error(
+        "lia_input_automask: %0d channels overflow the %0d-bit count", NUM_CHANNELS, NEWLY_MASKED_W
+    );
   end
 
   assign o_newly_masked = total_count_r;
 
 `ifndef SYNTHESIS
   // the previous cycle must be out of reset too, or a one-cycle reset reads as a clear
-  logic live_q;
+  logic live_r;
 
   always_ff @(posedge i_clk) begin
-    live_q <= i_rst_n;
+    live_r <= i_rst_n;
   end
 
   a_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_q |-> (($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r |-> (($past(
       automask
   ) & ~automask & ~$past(
       i_clear

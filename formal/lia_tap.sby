@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL lia_common_pkg.sv lia_pkg.sv lia_reg_pkg.sv lia_sync.sv lia_tap.sv lia_tap_check.sv --top lia_tap_check
+read_slang -DFORMAL lia_common_pkg.sv lia_pkg.sv lia_reg_pkg.sv lia_sync.sv lia_tmr_copy.sv lia_tmr_reg.sv lia_tap.sv lia_tap_check.sv --top lia_tap_check
 prep -top lia_tap_check
 
 [files]
@@ -13,5 +13,7 @@ prep -top lia_tap_check
 ../rtl/lia_pkg.sv
 ../rtl/lia_reg_pkg.sv
 ../rtl/lia_sync.sv
+../rtl/lia_tmr_copy.sv
+../rtl/lia_tmr_reg.sv
 ../rtl/lia_tap.sv
 lia_tap_check.sv

@@ -64,7 +64,8 @@ module lia_tap
   logic rd_wait_r;
   logic tdo_r;
   logic tdo_en_r;
-  logic wr_req_r;
+  logic wr_req;
+  logic wr_req_nxt;
   logic [15:0] wr_addr_r;
   logic [31:0] wr_data_r;
   logic rd_req_r;
@@ -212,12 +213,10 @@ module lia_tap
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       address_r <= '0;
-      wr_req_r  <= 1'b0;
       wr_addr_r <= '0;
       wr_data_r <= '0;
       rd_req_r  <= 1'b0;
     end else begin
-      wr_req_r <= 1'b0;
       rd_req_r <= 1'b0;
       if (rise && state_r == SELECT_DR_SCAN && state_nxt == CAPTURE_DR && sel_read) begin
         rd_req_r <= 1'b1;
@@ -230,7 +229,6 @@ module lia_tap
           address_r <= dr_shift_r[TAP_ADDRESS_LENGTH-1:0];
         end
         if (sel_write) begin
-          wr_req_r  <= 1'b1;
           wr_addr_r <= address_r;
           wr_data_r <= dr_shift_r;
           if (sel_increment) begin
@@ -240,6 +238,23 @@ module lia_tap
       end
     end
   end
+
+  // write request triplicated, because one upset of it would replay the last write
+  assign wr_req_nxt = fall && (state_r == UPDATE_DR) && dr_commit && sel_write;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  lia_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_wr_req (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(1'b1),
+      .i_d(wr_req_nxt),
+      .o_q(wr_req),
+      .o_mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // read data wait for capture
   always_ff @(posedge i_clk) begin
@@ -275,7 +290,7 @@ module lia_tap
 
   assign o_tdo = tdo_r;
   assign o_tdo_en = tdo_en_r;
-  assign o_wr_req = wr_req_r;
+  assign o_wr_req = wr_req;
   assign o_wr_addr = wr_addr_r;
   assign o_wr_data = wr_data_r;
   assign o_rd_req = rd_req_r;
@@ -294,7 +309,7 @@ module lia_tap
 
   a_write_only_from_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-      wr_req_r
+      wr_req
   ) |-> $past(
       state_r == UPDATE_DR && sel_write
   ));

@@ -238,8 +238,9 @@ the CFEBs present, and the addresses of absent CFEBs and strobes 2 and 4 read as
 Triplication and resets
 -----------------------
 
-The triplicated state is the register bank, the automatic mask bits and, in ``lia_fast``, the phase
-counter, the BX counter, the resync candidate and the start flag. The free BX index and the L1A counter of
+The triplicated state is the register bank, the automatic mask bits, the write request of the TAP, the
+pending flag of the write hold and, in ``lia_fast``, the phase counter, the BX counter, the resync candidate
+and the start flag. The free BX index and the L1A counter of
 ``lia_fast`` are not used by the cathode block and are removed by synthesis. Only the register bank counts
 its corrections.
 

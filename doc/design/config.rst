@@ -43,7 +43,10 @@ Writes and commands
 -------------------
 
 A committed Update-DR of WRITE sends one write request, which waits in ``lia_cfg_hold``. It is applied in
-phase 7, so that a triplicated register shows the new value from the start of phase 0. In that cycle the
+phase 7, so that a triplicated register shows the new value from the start of phase 0. The request of the
+TAP and the pending flag of the hold are triplicated, because a single upset of either would replay the
+last write, which for a counter clear, a COMMAND or an AUTOMASK word repeats its effect. The address and
+data of a waiting write are single copies. In that cycle the
 addressed ``lia_tmr_reg`` loads all three copies, a counter write clears the counter, and a write to
 COMMAND or AUTOMASK is registered into a one-cycle pulse that is high in phase 0 (``o_cmd``, the upset flag
 clear and ``o_automask_clear``).

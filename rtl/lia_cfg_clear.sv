@@ -11,8 +11,8 @@ module lia_cfg_clear #(
     output logic [NUM_OFFSETS-1:0] o_clear
 );
 
-  // A correction reaches its counter three cycles after it happens, so the clear of CNT_UPSET is
-  // delayed alike and removes exactly the corrections up to and including the cycle of the write.
+  // a correction reaches its counter three cycles after it happens, so the clear of CNT_UPSET is
+  // delayed alike and removes the corrections up to and including the cycle of the write
   localparam int UPSET_DELAY = 3;
 
   logic [NUM_OFFSETS-1:0] clear;

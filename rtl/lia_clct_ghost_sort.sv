@@ -5,14 +5,14 @@ module lia_clct_ghost_sort
     parameter  int NUM_CFEBS = 7,
     localparam int NUM_KEYS  = NUM_CFEBS * CFEB_HALF_STRIPS
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic       [   PHASE_W-1:0] i_phase,
-    input  logic       [           2:0] i_ghost_distance,
-    input  clct_cand_t [  NUM_KEYS-1:0] i_cand,
-    input  logic       [CLCT_BXN_W-1:0] i_cand_bxn,
-    output clct_word_t                  o_clct,
-    output logic       [           1:0] o_clct_count
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic       [         PHASE_W-1:0] i_phase,
+    input  logic       [GHOST_DISTANCE_W-1:0] i_ghost_distance,
+    input  clct_cand_t [        NUM_KEYS-1:0] i_cand,
+    input  logic       [      CLCT_BXN_W-1:0] i_cand_bxn,
+    output clct_word_t                        o_clct,
+    output logic       [    CLCT_COUNT_W-1:0] o_clct_count
 );
 
   // i_cand of validation BX v holds from phase 1 of BX v+4 to phase 0 of BX v+5
@@ -26,21 +26,17 @@ module lia_clct_ghost_sort
   localparam logic [PHASE_W-1:0] CLCT_FIRST_PHASE = 3'd0;
   localparam logic [PHASE_W-1:0] OUTPUT_PHASE = CLCT_FIRST_PHASE - 1'b1;
 
-  typedef struct packed {
-    logic                 valid;
-    logic [LAYERS_W-1:0]  layers;
-    logic [PATTERN_W-1:0] pattern;
-  } rank_t;
-
-  rank_t [NUM_KEYS-1:0] cand_rank;
-  rank_t [NUM_KEYS-1:0] survivor_rank;
-  rank_t best_rank;
-  rank_t second_rank;
+  clct_cand_t [NUM_KEYS-1:0] cand_rank;
+  clct_cand_t [NUM_KEYS-1:0] survivor_rank;
+  clct_cand_t best_rank;
+  clct_cand_t second_rank;
   logic [CLCT_KEY_W-1:0] best_key;
   logic [CLCT_KEY_W-1:0] second_key;
   logic [CLCT_BXN_W-1:0] bxn_r;
   clct_word_t word_r;
-  logic [1:0] word_count_r;
+  logic [CLCT_COUNT_W-1:0] word_count_r;
+  clct_word_t clct_r;
+  logic [CLCT_COUNT_W-1:0] clct_count_r;
 
   // the rank carries the whole candidate, so the data lanes of both units are tied off
   /* verilator lint_off UNUSEDSIGNAL */
@@ -49,7 +45,7 @@ module lia_clct_ghost_sort
   logic second_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic clct_t make_clct(rank_t rank, logic [CLCT_KEY_W-1:0] key,
+  function automatic clct_t make_clct(clct_cand_t rank, logic [CLCT_KEY_W-1:0] key,
                                       logic [CLCT_BXN_W-1:0] bxn);
     clct_t clct;
     clct = '0;
@@ -65,15 +61,15 @@ module lia_clct_ghost_sort
 
   always_comb begin
     for (int k = 0; k < NUM_KEYS; k++) begin
-      cand_rank[k] = i_cand[k].valid ? rank_t'(i_cand[k]) : '0;
+      cand_rank[k] = i_cand[k].valid ? i_cand[k] : '0;
     end
   end
 
   lia_ghost #(
       .NUM_KEYS(NUM_KEYS),
-      .RANK_W($bits(rank_t)),
+      .RANK_W($bits(clct_cand_t)),
       .DATA_W(1),
-      .MAX_DISTANCE(7),
+      .MAX_DISTANCE(2 ** GHOST_DISTANCE_W - 1),
       .COMPARE_PHASE(COMPARE_PHASE),
       .SELECT_PHASE(SELECT_PHASE)
   ) u_ghost (
@@ -89,7 +85,7 @@ module lia_clct_ghost_sort
 
   lia_best_two #(
       .NUM_ITEMS(NUM_KEYS),
-      .RANK_W($bits(rank_t)),
+      .RANK_W($bits(clct_cand_t)),
       .DATA_W(1),
       .STAGES(4),
       .FIRST_PHASE(SORT_PHASE),
@@ -132,62 +128,66 @@ module lia_clct_ghost_sort
   // output, one BX after the word, changes at the start of phase 0
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_clct <= '0;
-      o_clct_count <= '0;
+      clct_r <= '0;
+      clct_count_r <= '0;
     end else begin
-      o_clct_count <= '0;
+      clct_count_r <= '0;
       if (i_phase == OUTPUT_PHASE) begin
-        o_clct <= word_r;
-        o_clct_count <= word_count_r;
+        clct_r <= word_r;
+        clct_count_r <= word_count_r;
       end
     end
   end
 
+  assign o_clct = clct_r;
+  assign o_clct_count = clct_count_r;
+
 `ifndef SYNTHESIS
-  logic [PHASE_W-1:0] phase_q;
-  clct_cand_t [NUM_KEYS-1:0] cand_q;
-  logic [CLCT_BXN_W-1:0] cand_bxn_q;
-  clct_word_t clct_q;
+  logic [PHASE_W-1:0] phase_previous_r;
+  clct_cand_t [NUM_KEYS-1:0] cand_previous_r;
+  logic [CLCT_BXN_W-1:0] cand_bxn_previous_r;
+  clct_word_t clct_previous_r;
 
   always_ff @(posedge i_clk) begin
-    phase_q <= i_phase;
-    cand_q <= i_cand;
-    cand_bxn_q <= i_cand_bxn;
-    clct_q <= o_clct;
+    phase_previous_r <= i_phase;
+    cand_previous_r <= i_cand;
+    cand_bxn_previous_r <= i_cand_bxn;
+    clct_previous_r <= clct_r;
   end
 
   a_cand_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_phase != CAND_FIRST_PHASE |-> i_cand == cand_q && i_cand_bxn == cand_bxn_q);
+      i_phase != CAND_FIRST_PHASE
+      |-> i_cand == cand_previous_r && i_cand_bxn == cand_bxn_previous_r);
 
   a_clct_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_phase != CLCT_FIRST_PHASE |-> o_clct == clct_q);
+      i_phase != CLCT_FIRST_PHASE |-> clct_r == clct_previous_r);
 
   a_clct_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_clct.clct1.valid |-> o_clct.clct0.valid && o_clct.clct0.bxn == o_clct.clct1.bxn
-          && {o_clct.clct0.layers, o_clct.clct0.pattern, o_clct.clct0.key}
-             > {o_clct.clct1.layers, o_clct.clct1.pattern, o_clct.clct1.key});
+      clct_r.clct1.valid |-> clct_r.clct0.valid && clct_r.clct0.bxn == clct_r.clct1.bxn
+          && {clct_r.clct0.layers, clct_r.clct0.pattern, clct_r.clct0.key}
+             > {clct_r.clct1.layers, clct_r.clct1.pattern, clct_r.clct1.key});
 
   a_clct0_unused_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_clct.clct0.valid |-> o_clct.clct0 == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !clct_r.clct0.valid |-> clct_r.clct0 == '0);
 
   a_clct1_unused_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_clct.clct1.valid |-> o_clct.clct1 == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !clct_r.clct1.valid |-> clct_r.clct1 == '0);
 
   a_clct_key_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_clct.clct0.valid |-> int'(o_clct.clct0.key) < NUM_KEYS);
+      clct_r.clct0.valid |-> int'(clct_r.clct0.key) < NUM_KEYS);
 
   a_clct_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_q == OUTPUT_PHASE
-      |-> o_clct_count == {1'b0, o_clct.clct0.valid} + {1'b0, o_clct.clct1.valid});
+      phase_previous_r == OUTPUT_PHASE
+      |-> clct_count_r == {1'b0, clct_r.clct0.valid} + {1'b0, clct_r.clct1.valid});
 
   a_clct_count_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_q != OUTPUT_PHASE |-> o_clct_count == '0);
+      phase_previous_r != OUTPUT_PHASE |-> clct_count_r == '0);
 `endif
 
 endmodule

@@ -34,6 +34,31 @@ module lia_clct_pattern
   logic [CLCT_BXN_W-1:0] read_bxn;
   logic [LAYERS_W-1:0] valid_threshold;
   clct_cand_t [NUM_KEYS-1:0] cand_nxt;
+  clct_cand_t [NUM_KEYS-1:0] cand_r;
+  logic [CLCT_BXN_W-1:0] cand_bxn_r;
+
+  // fields of the shared records that only the other units read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_fields = ^{
+    i_cfg.persistence,
+    i_cfg.automask_enable,
+    i_cfg.automask_window,
+    i_cfg.hot_threshold,
+    i_cfg.ghost_distance,
+    i_cfg.fast,
+    i_bx_rec.bx_free,
+    i_bx_rec.bxn[BXN_W-1:CLCT_BXN_W],
+    i_bx_rec.l1a,
+    i_bx_rec.l1a_number,
+    i_bx_rec.bx0,
+    i_bx_rec.bc_reset,
+    i_bx_rec.resync,
+    i_bx_rec.test_pulse,
+    i_bx_rec.bx0_error_flag
+  };
 
   lia_clct_pattern_count #(
       .NUM_CFEBS  (NUM_CFEBS),
@@ -96,49 +121,53 @@ module lia_clct_pattern
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_cand <= '0;
-      o_cand_bxn <= '0;
+      cand_r <= '0;
+      cand_bxn_r <= '0;
     end else if (i_phase == VALID_PHASE) begin
-      o_cand <= cand_nxt;
-      o_cand_bxn <= read_bxn;
+      cand_r <= cand_nxt;
+      cand_bxn_r <= read_bxn;
     end
   end
+
+  assign o_cand = cand_r;
+  assign o_cand_bxn = cand_bxn_r;
 
 `ifndef SYNTHESIS
   // checks need reset high in this and the previous cycle, because a reset released at an edge
   // already reads high in that edge's checks while the sampled values still predate it
-  logic live_q;
+  logic live_r;
   logic live;
-  logic [PHASE_W-1:0] phase_q;
-  clct_cand_t [NUM_KEYS-1:0] cand_q;
-  logic [CLCT_BXN_W-1:0] cand_bxn_q;
+  logic [PHASE_W-1:0] phase_previous_r;
+  clct_cand_t [NUM_KEYS-1:0] cand_previous_r;
+  logic [CLCT_BXN_W-1:0] cand_bxn_previous_r;
 
-  assign live = i_rst_n && live_q;
+  assign live = i_rst_n && live_r;
 
   always_ff @(posedge i_clk) begin
-    live_q <= i_rst_n;
-    phase_q <= i_phase;
-    cand_q <= o_cand;
-    cand_bxn_q <= o_cand_bxn;
+    live_r <= i_rst_n;
+    phase_previous_r <= i_phase;
+    cand_previous_r <= cand_r;
+    cand_bxn_previous_r <= cand_bxn_r;
   end
 
   a_cand_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live && phase_q != VALID_PHASE |-> o_cand == cand_q && o_cand_bxn == cand_bxn_q);
+      live && phase_previous_r != VALID_PHASE
+      |-> cand_r == cand_previous_r && cand_bxn_r == cand_bxn_previous_r);
 
   for (genvar k = 0; k < NUM_KEYS; k++) begin : g_check
     a_cand_layers :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        live && o_cand[k].valid
-        |-> o_cand[k].layers != '0 && o_cand[k].layers <= LAYERS_W'(NUM_LAYERS));
+        live && cand_r[k].valid
+        |-> cand_r[k].layers != '0 && cand_r[k].layers <= LAYERS_W'(NUM_LAYERS));
 
     a_cand_pattern :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        live && o_cand[k].valid |-> o_cand[k].pattern < PATTERN_W'(NUM_PATTERNS));
+        live && cand_r[k].valid |-> cand_r[k].pattern < PATTERN_W'(NUM_PATTERNS));
 
     a_cand_clean :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        live && !o_cand[k].valid |-> o_cand[k] == '0);
+        live && !cand_r[k].valid |-> cand_r[k] == '0);
   end
 `endif
 

@@ -11,7 +11,7 @@ module lia_clct_pattern_best
     input  logic                                                 i_clk,
     input  logic                                                 i_rst_n,
     input  logic [  PHASE_W-1:0]                                 i_phase,
-    input  logic [          2:0]                                 i_pretrig_threshold,
+    input  logic [ LAYERS_W-1:0]                                 i_pretrig_threshold,
     input  logic [PATTERN_W-1:0]                                 i_pretrig_min_pattern,
     input  logic [ NUM_KEYS-1:0][NUM_PATTERNS-1:0][LAYERS_W-1:0] i_layers,
     output logic [ NUM_KEYS-1:0][    LAYERS_W-1:0]               o_best_layers,
@@ -37,6 +37,9 @@ module lia_clct_pattern_best
   choice_t [NUM_KEYS-1:0] best;
   logic [NUM_KEYS-1:0] qualify_nxt;
   logic [NUM_KEYS-1:0] qualify_r;
+  logic [NUM_KEYS-1:0][LAYERS_W-1:0] best_layers_r;
+  logic [NUM_KEYS-1:0][PATTERN_W-1:0] best_pattern_r;
+  logic [NUM_KEYS-1:0] pretrig_r;
 
   // nothing qualifies before aligned BX 0
   always_ff @(posedge i_clk) begin
@@ -70,47 +73,51 @@ module lia_clct_pattern_best
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_best_layers <= '0;
-      o_best_pattern <= '0;
+      best_layers_r <= '0;
+      best_pattern_r <= '0;
       qualify_r <= '0;
-      o_pretrig <= '0;
+      pretrig_r <= '0;
     end else if (i_phase == BEST_PHASE) begin
       for (int k = 0; k < NUM_KEYS; k++) begin
-        o_best_layers[k]  <= best[k].layers;
-        o_best_pattern[k] <= best[k].pattern;
+        best_layers_r[k]  <= best[k].layers;
+        best_pattern_r[k] <= best[k].pattern;
       end
       qualify_r <= qualify_nxt;
-      o_pretrig <= qualify_nxt & ~qualify_r;
+      pretrig_r <= qualify_nxt & ~qualify_r;
     end
   end
+
+  assign o_best_layers = best_layers_r;
+  assign o_best_pattern = best_pattern_r;
+  assign o_pretrig = pretrig_r;
 
 `ifndef SYNTHESIS
   // checks need reset high in this and the previous cycle, because a reset released at an edge
   // already reads high in that edge's checks while the sampled values still predate it
-  logic live_q;
+  logic live_r;
   logic live;
-  logic [PHASE_W-1:0] phase_q;
-  logic [NUM_KEYS-1:0] pretrig_q;
+  logic [PHASE_W-1:0] phase_previous_r;
+  logic [NUM_KEYS-1:0] pretrig_previous_r;
 
-  assign live = i_rst_n && live_q;
+  assign live = i_rst_n && live_r;
 
   always_ff @(posedge i_clk) begin
-    live_q    <= i_rst_n;
-    phase_q   <= i_phase;
-    pretrig_q <= o_pretrig;
+    live_r <= i_rst_n;
+    phase_previous_r <= i_phase;
+    pretrig_previous_r <= pretrig_r;
   end
 
   a_pretrig_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live && phase_q != BEST_PHASE |-> o_pretrig == pretrig_q);
+      live && phase_previous_r != BEST_PHASE |-> pretrig_r == pretrig_previous_r);
 
   a_pretrig_qualified :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live |-> (o_pretrig & ~qualify_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live |-> (pretrig_r & ~qualify_r) == '0);
 
   for (genvar k = 0; k < NUM_KEYS; k++) begin : g_check
     a_best_pattern :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        live |-> o_best_pattern[k] < PATTERN_W'(NUM_PATTERNS));
+        live |-> best_pattern_r[k] < PATTERN_W'(NUM_PATTERNS));
   end
 `endif
 

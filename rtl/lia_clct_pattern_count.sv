@@ -27,6 +27,7 @@ module lia_clct_pattern_count
   logic [NUM_KEYS-1:0][NUM_LAYERS-1:0][PATTERN_OFFSETS-1:0] window;
   logic [NUM_KEYS-1:0][NUM_PATTERNS-1:0][NUM_LAYERS-1:0] layer_bits_nxt;
   logic [NUM_KEYS-1:0][NUM_PATTERNS-1:0][NUM_LAYERS-1:0] layer_bits_r;
+  logic [NUM_KEYS-1:0][NUM_PATTERNS-1:0][LAYERS_W-1:0] layers_r;
 
   // half-strips around each key, those outside the layer read 0
   for (genvar k = 0; k < NUM_KEYS; k++) begin : g_key
@@ -64,41 +65,43 @@ module lia_clct_pattern_count
   // layer counts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_layers <= '0;
+      layers_r <= '0;
     end else if (i_phase == COUNT_PHASE) begin
       for (int k = 0; k < NUM_KEYS; k++) begin
         for (int n = 0; n < NUM_PATTERNS; n++) begin
-          o_layers[k][n] <= popcount(layer_bits_r[k][n]);
+          layers_r[k][n] <= popcount(layer_bits_r[k][n]);
         end
       end
     end
   end
 
+  assign o_layers = layers_r;
+
 `ifndef SYNTHESIS
   // checks need reset high in this and the previous cycle, because a reset released at an edge
   // already reads high in that edge's checks while the sampled values still predate it
-  logic live_q;
+  logic live_r;
   logic live;
-  logic [PHASE_W-1:0] phase_q;
-  logic [NUM_KEYS-1:0][NUM_PATTERNS-1:0][LAYERS_W-1:0] layers_q;
+  logic [PHASE_W-1:0] phase_previous_r;
+  logic [NUM_KEYS-1:0][NUM_PATTERNS-1:0][LAYERS_W-1:0] layers_previous_r;
 
-  assign live = i_rst_n && live_q;
+  assign live = i_rst_n && live_r;
 
   always_ff @(posedge i_clk) begin
-    live_q   <= i_rst_n;
-    phase_q  <= i_phase;
-    layers_q <= o_layers;
+    live_r <= i_rst_n;
+    phase_previous_r <= i_phase;
+    layers_previous_r <= layers_r;
   end
 
   a_count_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live && phase_q != COUNT_PHASE |-> o_layers == layers_q);
+      live && phase_previous_r != COUNT_PHASE |-> layers_r == layers_previous_r);
 
   for (genvar k = 0; k < NUM_KEYS; k++) begin : g_check
     for (genvar n = 0; n < NUM_PATTERNS; n++) begin : g_pattern
       a_layers_range :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          live |-> o_layers[k][n] <= LAYERS_W'(NUM_LAYERS));
+          live |-> layers_r[k][n] <= LAYERS_W'(NUM_LAYERS));
     end
   end
 `endif

@@ -31,6 +31,8 @@ module lia_clct_pattern_drift
   logic [CLCT_BXN_W-1:0] pretrig_bxn;
   logic bypass;
   logic pretrig_any;
+  logic pretrig_r;
+  logic skipped_r;
 
   // slots
   assign read_slot = write_slot_r - i_drift_delay;
@@ -78,36 +80,42 @@ module lia_clct_pattern_drift
   // event pulses
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_pretrig <= 1'b0;
-      o_skipped <= 1'b0;
+      pretrig_r <= 1'b0;
+      skipped_r <= 1'b0;
     end else begin
-      o_pretrig <= i_phase == VALID_PHASE && pretrig_any;
-      o_skipped <= i_phase == VALID_PHASE && occupied_r[write_slot_r];
+      pretrig_r <= i_phase == VALID_PHASE && pretrig_any;
+      skipped_r <= i_phase == VALID_PHASE && occupied_r[write_slot_r];
     end
   end
+
+  assign o_pretrig = pretrig_r;
+  assign o_skipped = skipped_r;
 
 `ifndef SYNTHESIS
   // checks need reset high in this and the previous cycle, because a reset released at an edge
   // already reads high in that edge's checks while the sampled values still predate it
-  logic live_q;
+  logic live_r;
   logic live;
-  logic [PHASE_W-1:0] phase_q;
-  logic [SLOT_W-1:0] read_slot_q;
-  logic [DRIFT_SLOTS-1:0] read_done_q;
+  logic [PHASE_W-1:0] phase_previous_r;
+  logic [SLOT_W-1:0] read_slot_previous_r;
+  logic [DRIFT_SLOTS-1:0] read_done_r;
 
-  assign live = i_rst_n && live_q;
+  assign live = i_rst_n && live_r;
 
   // entries read since their last write
   always_ff @(posedge i_clk) begin
-    live_q <= i_rst_n;
-    phase_q <= i_phase;
-    read_slot_q <= read_slot;
+    live_r <= i_rst_n;
+    phase_previous_r <= i_phase;
+    read_slot_previous_r <= read_slot;
     if (!i_rst_n) begin
-      read_done_q <= '0;
+      read_done_r <= '0;
     end else if (i_phase == VALID_PHASE) begin
       for (int s = 0; s < DRIFT_SLOTS; s++) begin
-        if (SLOT_W'(s) == read_slot) read_done_q[s] <= 1'b1;
-        else if (SLOT_W'(s) == write_slot_r) read_done_q[s] <= 1'b0;
+        if (SLOT_W'(s) == read_slot) begin
+          read_done_r[s] <= 1'b1;
+        end else if (SLOT_W'(s) == write_slot_r) begin
+          read_done_r[s] <= 1'b0;
+        end
       end
     end
   end
@@ -115,11 +123,11 @@ module lia_clct_pattern_drift
   // each pre-trigger is validated at most once
   a_validated_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live && i_phase == VALID_PHASE && !bypass && read_done_q[read_slot] |-> o_read == '0);
+      live && i_phase == VALID_PHASE && !bypass && read_done_r[read_slot] |-> o_read == '0);
 
   a_cleared_on_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live && phase_q == VALID_PHASE |-> ring_r[read_slot_q] == '0);
+      live && phase_previous_r == VALID_PHASE |-> ring_r[read_slot_previous_r] == '0);
 
   for (genvar s = 0; s < DRIFT_SLOTS; s++) begin : g_check
     a_occupied :
@@ -129,7 +137,7 @@ module lia_clct_pattern_drift
 
   a_pulse_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live && (o_pretrig || o_skipped) |-> phase_q == VALID_PHASE);
+      live && (pretrig_r || skipped_r) |-> phase_previous_r == VALID_PHASE);
 `endif
 
 endmodule

@@ -23,6 +23,8 @@ module lia_ghost
   logic [NUM_KEYS-1:0] beaten_r;
   logic [NUM_KEYS-1:0][RANK_W-1:0] rank_r;
   logic [NUM_KEYS-1:0][DATA_W-1:0] data_r;
+  logic [NUM_KEYS-1:0][RANK_W-1:0] survivor_rank_r;
+  logic [NUM_KEYS-1:0][DATA_W-1:0] survivor_data_r;
 
   // neighbour comparison against this BX and the survivors of the previous BX
   always_comb begin
@@ -33,7 +35,7 @@ module lia_ghost
           if (o != 0 && (i_rank[k+o] > i_rank[k] || (i_rank[k+o] == i_rank[k] && o > 0))) begin
             beaten_nxt[k] = 1'b1;
           end
-          if (o_survivor_rank[k+o] >= i_rank[k]) begin
+          if (survivor_rank_r[k+o] >= i_rank[k]) begin
             beaten_nxt[k] = 1'b1;
           end
         end
@@ -56,36 +58,39 @@ module lia_ghost
   // the survivors stay in place for a BX and are the previous BX for the next compare
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_survivor_rank <= '0;
-      o_survivor_data <= '0;
+      survivor_rank_r <= '0;
+      survivor_data_r <= '0;
     end else if (i_phase == SELECT_PHASE) begin
       for (int k = 0; k < NUM_KEYS; k++) begin
         if (rank_r[k] != '0 && !beaten_r[k]) begin
-          o_survivor_rank[k] <= rank_r[k];
-          o_survivor_data[k] <= data_r[k];
+          survivor_rank_r[k] <= rank_r[k];
+          survivor_data_r[k] <= data_r[k];
         end else begin
-          o_survivor_rank[k] <= '0;
-          o_survivor_data[k] <= '0;
+          survivor_rank_r[k] <= '0;
+          survivor_data_r[k] <= '0;
         end
       end
     end
   end
 
+  assign o_survivor_rank = survivor_rank_r;
+  assign o_survivor_data = survivor_data_r;
+
 `ifndef SYNTHESIS
-  logic [ PHASE_W-1:0] phase_q;
+  logic [ PHASE_W-1:0] phase_previous_r;
   logic [NUM_KEYS-1:0] present;
   logic [NUM_KEYS-1:0] crowded;
   logic [NUM_KEYS-1:0] foreign;
 
   always_ff @(posedge i_clk) begin
-    phase_q <= i_phase;
+    phase_previous_r <= i_phase;
   end
 
   always_comb begin
     for (int k = 0; k < NUM_KEYS; k++) begin
-      present[k] = (o_survivor_rank[k] != '0);
-      foreign[k] = present[k] ? (o_survivor_rank[k] != rank_r[k] || o_survivor_data[k] != data_r[k])
-                              : (o_survivor_data[k] != '0);
+      present[k] = (survivor_rank_r[k] != '0);
+      foreign[k] = present[k] ? (survivor_rank_r[k] != rank_r[k] || survivor_data_r[k] != data_r[k])
+                              : (survivor_data_r[k] != '0);
     end
     for (int k = 0; k < NUM_KEYS; k++) begin
       crowded[k] = 1'b0;
@@ -100,11 +105,11 @@ module lia_ghost
   // the distance changes only at phase 0, never between selection and this check
   a_survivor_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_q == SELECT_PHASE |-> crowded == '0);
+      phase_previous_r == SELECT_PHASE |-> crowded == '0);
 
   a_survivor_from_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_q == SELECT_PHASE |-> foreign == '0);
+      phase_previous_r == SELECT_PHASE |-> foreign == '0);
 `endif
 
 endmodule

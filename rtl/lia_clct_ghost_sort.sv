@@ -143,12 +143,19 @@ module lia_clct_ghost_sort
   assign o_clct_count = clct_count_r;
 
 `ifndef SYNTHESIS
+  // checks need reset high in this and the previous cycle, because a reset released at an edge
+  // already reads high in that edge's checks while the sampled values still predate it
+  logic live_r;
+  logic live;
   logic [PHASE_W-1:0] phase_previous_r;
   clct_cand_t [NUM_KEYS-1:0] cand_previous_r;
   logic [CLCT_BXN_W-1:0] cand_bxn_previous_r;
   clct_word_t clct_previous_r;
 
+  assign live = i_rst_n && live_r;
+
   always_ff @(posedge i_clk) begin
+    live_r <= i_rst_n;
     phase_previous_r <= i_phase;
     cand_previous_r <= i_cand;
     cand_bxn_previous_r <= i_cand_bxn;
@@ -157,12 +164,12 @@ module lia_clct_ghost_sort
 
   a_cand_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_phase != CAND_FIRST_PHASE
+      live && i_phase != CAND_FIRST_PHASE
       |-> i_cand == cand_previous_r && i_cand_bxn == cand_bxn_previous_r);
 
   a_clct_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_phase != CLCT_FIRST_PHASE |-> clct_r == clct_previous_r);
+      live && i_phase != CLCT_FIRST_PHASE |-> clct_r == clct_previous_r);
 
   a_clct_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

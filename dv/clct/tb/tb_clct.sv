@@ -178,6 +178,65 @@ lia_clct_tb_frontend front;
   `include "tests_clct.svh"
   `include "lia_clct_tb_cover.svh"
 
+  // One copy of a triplicated register is flipped between two edges when a test asks for it, so that
+  // exactly one cycle is corrected. These paths and those of control_width are the only names inside
+  // the design that the testbench uses.
+  `define LIA_CLCT_TB_FLIP(path) \
+      begin \
+        upset_width = $bits(path); \
+        upset_value = '0; \
+        upset_value[$bits(path)-1:0] = path; \
+        upset_value[upset_bit%upset_width] = !upset_value[upset_bit%upset_width]; \
+        force path = upset_value[$bits(path)-1:0]; \
+        upset_cycle = cycle; \
+        #1; \
+        upset_taken = (path === upset_value[$bits(path)-1:0]); \
+        release path; \
+      end
+
+  `define LIA_CLCT_TB_UPSET_TARGET(id, path) \
+      always @(negedge clk) \
+        if (upset_target == (id)) begin \
+          case (upset_copy) \
+            0: `LIA_CLCT_TB_FLIP(path.u_copy_a.copy_r) \
+            1: `LIA_CLCT_TB_FLIP(path.u_copy_b.copy_r) \
+            default: `LIA_CLCT_TB_FLIP(path.u_copy_c.copy_r) \
+          endcase \
+          @(negedge clk); \
+          upset_repaired = path.u_copy_a.copy_r === path.u_copy_b.copy_r && \
+              path.u_copy_b.copy_r === path.u_copy_c.copy_r; \
+          upset_target = -1; \
+        end
+
+  `LIA_CLCT_TB_UPSET_TARGET(UPSET_SCRATCH, dut.u_cfg.u_regs.u_scratch)
+  `LIA_CLCT_TB_UPSET_TARGET(UPSET_INPUT_CTRL, dut.u_cfg.u_regs.u_input_ctrl)
+  `LIA_CLCT_TB_UPSET_TARGET(UPSET_AUTOMASK_CTRL, dut.u_cfg.u_regs.u_automask_ctrl)
+  `LIA_CLCT_TB_UPSET_TARGET(UPSET_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl)
+  `LIA_CLCT_TB_UPSET_TARGET(UPSET_FAST_CTRL, dut.u_cfg.u_regs.u_fast_ctrl)
+  `LIA_CLCT_TB_UPSET_TARGET(UPSET_ORBIT, dut.u_cfg.u_regs.u_orbit)
+
+  for (genvar f = 0; f < NUM_CFEBS; f++) begin : g_upset_cfeb
+    `LIA_CLCT_TB_UPSET_TARGET(UPSET_CFEB_CTRL + f, dut.u_cfg.u_regs.g_cfeb[f].u_cfeb_ctrl)
+  end
+
+  for (genvar n = 0; n < NUM_PATTERNS; n++) begin : g_upset_pattern
+    for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_upset_layer
+      `LIA_CLCT_TB_UPSET_TARGET(UPSET_PATTERN + NUM_LAYERS * n + l,
+                                dut.u_cfg.u_regs.g_pattern[n].g_layer[l].u_mask)
+    end
+  end
+
+  for (genvar w = 0; w < MASK_WORDS; w++) begin : g_upset_hot_mask
+    `LIA_CLCT_TB_UPSET_TARGET(UPSET_HOT_MASK + w, dut.u_cfg.u_regs.g_hot_mask[w].u_word)
+  end
+
+  `LIA_CLCT_TB_UPSET_TARGET(UPSET_PHASE, dut.u_fast.u_phase)
+  `LIA_CLCT_TB_UPSET_TARGET(UPSET_BXN, dut.u_fast.u_bxn)
+  `LIA_CLCT_TB_UPSET_TARGET(UPSET_BX_FREE, dut.u_fast.u_bx_free)
+  `LIA_CLCT_TB_UPSET_TARGET(UPSET_DATING, dut.u_fast.u_dating)
+  `LIA_CLCT_TB_UPSET_TARGET(UPSET_CANDIDATE, dut.u_fast.u_cand)
+  `LIA_CLCT_TB_UPSET_TARGET(UPSET_AUTOMASK, dut.u_input.u_automask.u_automask)
+
   initial begin
     automatic int seed = 1;
     void'($value$plusargs("TEST=%s", test_name));

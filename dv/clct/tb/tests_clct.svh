@@ -1117,51 +1117,228 @@ task automatic test_clct_fast();
   finish_test(1);
 endtask
 
-// A copy is flipped between two edges so that exactly one cycle is corrected. These paths are the
-// only names inside the design that the testbench uses.
-`define LIA_CLCT_TB_UPSET(path, width, bit_index) \
-    begin \
-      @(negedge clk); \
-      upset_value = '0; \
-      upset_value[width-1:0] = path; \
-      upset_value[bit_index] = !upset_value[bit_index]; \
-      force path = upset_value[width-1:0]; \
-      #1; \
-      release path; \
-      sb.upsets(1); \
-    end
+// upset targets
+localparam int UPSET_SCRATCH = 0;
+localparam int UPSET_INPUT_CTRL = 1;
+localparam int UPSET_AUTOMASK_CTRL = 2;
+localparam int UPSET_TRIG_CTRL = 3;
+localparam int UPSET_FAST_CTRL = 4;
+localparam int UPSET_ORBIT = 5;
+localparam int UPSET_CFEB_CTRL = 8;
+localparam int UPSET_PATTERN = 16;
+localparam int UPSET_HOT_MASK = 48;
+localparam int UPSET_PHASE = 64;
+localparam int UPSET_BXN = 65;
+localparam int UPSET_BX_FREE = 66;
+localparam int UPSET_DATING = 67;
+localparam int UPSET_CANDIDATE = 68;
+localparam int UPSET_AUTOMASK = 69;
 
-logic [31:0] upset_value;
+int upset_target = -1;
+int upset_copy = 0;
+int upset_bit = 0;
+int upset_width = 0;
+int upset_cycle = -1;
+bit upset_taken = 0;
+bit upset_repaired = 0;
+logic [MAX_LINES-1:0] upset_value;
 
+function automatic int control_width(int target);
+  case (target)
+    UPSET_PHASE: return $bits(dut.u_fast.u_phase.u_copy_a.copy_r);
+    UPSET_BXN: return $bits(dut.u_fast.u_bxn.u_copy_a.copy_r);
+    UPSET_BX_FREE: return $bits(dut.u_fast.u_bx_free.u_copy_a.copy_r);
+    UPSET_DATING: return $bits(dut.u_fast.u_dating.u_copy_a.copy_r);
+    UPSET_CANDIDATE: return $bits(dut.u_fast.u_cand.u_copy_a.copy_r);
+    default: return $bits(dut.u_input.u_automask.u_automask.u_copy_a.copy_r);
+  endcase
+endfunction
+
+function automatic string control_name(int target);
+  case (target)
+    UPSET_PHASE: return "phase counter";
+    UPSET_BXN: return "BX counter";
+    UPSET_BX_FREE: return "fast control u_bx_free";
+    UPSET_DATING: return "fast control u_dating";
+    UPSET_CANDIDATE: return "resync candidate";
+    default: return "automatic mask";
+  endcase
+endfunction
+
+// register address of a configuration target
+function automatic int target_addr(int target);
+  if (target >= UPSET_HOT_MASK) return ADDR_HOT_MASK + target - UPSET_HOT_MASK;
+  if (target >= UPSET_PATTERN)
+    return ADDR_PATTERN + 8 * ((target - UPSET_PATTERN) / NUM_LAYERS) +
+        (target - UPSET_PATTERN) % NUM_LAYERS;
+  if (target >= UPSET_CFEB_CTRL) return ADDR_CFEB_CTRL + target - UPSET_CFEB_CTRL;
+  case (target)
+    UPSET_SCRATCH: return ADDR_SCRATCH;
+    UPSET_INPUT_CTRL: return ADDR_INPUT_CTRL;
+    UPSET_AUTOMASK_CTRL: return ADDR_AUTOMASK_CTRL;
+    UPSET_TRIG_CTRL: return ADDR_TRIG_CTRL;
+    UPSET_FAST_CTRL: return ADDR_FAST_CTRL;
+    default: return ADDR_ORBIT;
+  endcase
+endfunction
+
+function automatic void config_targets(output int targets[$]);
+  targets.delete();
+  for (int t = UPSET_SCRATCH; t <= UPSET_ORBIT; t++) targets.push_back(t);
+  for (int f = 0; f < NUM_CFEBS; f++) targets.push_back(UPSET_CFEB_CTRL + f);
+  for (int p = 0; p < NUM_PATTERNS * NUM_LAYERS; p++) targets.push_back(UPSET_PATTERN + p);
+  for (int w = 0; w < MASK_WORDS; w++) targets.push_back(UPSET_HOT_MASK + w);
+endfunction
+
+// one copy flipped in one bit, checked one cycle later
+task automatic upset_one(int target, int copy, int bit_index, string name);
+  @(posedge clk);
+  upset_copy = copy;
+  upset_bit = bit_index;
+  upset_taken = 0;
+  upset_repaired = 0;
+  upset_target = target;
+  while (upset_target != -1) @(posedge clk);
+  check(upset_taken, $sformatf("%s copy %0d not flipped by the force", name, copy));
+  check(upset_repaired, $sformatf(
+        "%s copy %s bit %0d upset in cycle %0d, copies differ in the next cycle",
+        name,
+        (copy == 0) ? "a" : (copy == 1) ? "b" : "c",
+        bit_index % upset_width,
+        upset_cycle
+        ));
+endtask
+
+// tracks at the given chance per BX until traffic_running drops
+bit traffic_running = 0;
+
+task automatic traffic_while_running(int track_percent);
+  while (traffic_running) begin
+    if ($urandom_range(99, 0) < track_percent)
+      track_at(current_bx() + 5, $urandom_range(NUM_HALF_STRIPS - 1, 0));
+    wait_bx(1);
+  end
+endtask
+
+// a value other than the reset value for every configuration register
+function automatic bit [31:0] config_value(int addr);
+  bit [31:0] sparse = $urandom() & $urandom() & $urandom() & $urandom();
+  bit [10:0] flip;
+  if (addr == ADDR_SCRATCH) return $urandom();
+  if (addr == ADDR_INPUT_CTRL) return 32'($urandom_range(15, 7));
+  if (addr == ADDR_AUTOMASK_CTRL)
+    return {7'h0, 1'b1, 2'b0, 6'($urandom_range(40, 21)), 16'($urandom_range(2048, 1100))};
+  if (addr == ADDR_TRIG_CTRL)
+    return {
+      9'h0,
+      3'($urandom_range(7, 1)),
+      4'($urandom_range(5, 3)),
+      1'b0,
+      3'($urandom_range(2, 0)),
+      1'b0,
+      3'($urandom_range(6, 4)),
+      1'b0,
+      3'($urandom_range(2, 1)),
+      1'b0,
+      3'($urandom_range(4, 2))
+    };
+  if (addr == ADDR_FAST_CTRL)
+    return {23'h0, 1'($urandom_range(1, 0)), 4'($urandom_range(8, 7)), 4'($urandom_range(3, 1))};
+  // the new orbit length lies above the BX counter when it takes effect
+  if (addr == ADDR_ORBIT) return {4'h0, 12'($urandom()), 4'h0, 12'($urandom_range(3563, 3000))};
+  if (addr >= ADDR_CFEB_CTRL && addr < ADDR_CFEB_CTRL + NUM_CFEBS)
+    return {23'h0, 1'b1, 1'b0, 3'($urandom_range(3, 1)), 1'b0, 3'($urandom_range(7, 0))};
+  if (addr >= ADDR_HOT_MASK && addr < ADDR_HOT_MASK + MASK_WORDS)
+    return (sparse & line_word_mask(addr - ADDR_HOT_MASK)) | 32'h1;
+  flip = 11'h1 << $urandom_range(10, 0);
+  return 32'(spec_pattern((addr - ADDR_PATTERN) / 8, (addr - ADDR_PATTERN) % 8) ^ flip);
+endfunction
+
+// every register read against what was written and against the model
+task automatic expect_written(bit [31:0] written[int]);
+  int addrs[$];
+  int first[$];
+  int length[$];
+  bit [31:0] values[int];
+  foreach (written[addr]) addrs.push_back(addr);
+  addrs.sort();
+  address_runs(addrs, first, length);
+  read_runs(first, length, values);
+  foreach (written[addr]) begin
+    bit [31:0] expected = written[addr] & spec_reg(addr).mask;
+    check(values[addr] === expected, $sformatf(
+          "%s read %08x after writing %08x, expected %08x",
+          reg_name(
+              addr
+          ),
+          values[addr],
+          written[addr],
+          expected
+          ));
+    check(values[addr] === sb.read(addr), $sformatf(
+          "%s read %08x, model %08x", reg_name(addr), values[addr], sb.read(addr)));
+  end
+endtask
+
+// one copy of every configuration register upset under traffic, each corrected and counted
 task automatic test_clct_tmr_force();
+  int targets[$];
+  int addrs[$];
+  int first[$];
+  int length[$];
+  bit [31:0] written[int];
+  bit [31:0] data[$];
   bit [31:0] status;
+  int copy = $urandom_range(2, 0);
+  int upsets = 0;
+
+  config_targets(targets);
+  foreach (targets[i]) addrs.push_back(target_addr(targets[i]));
+  addrs.sort();
+  address_runs(addrs, first, length);
+  foreach (first[r]) begin
+    data.delete();
+    for (int i = 0; i < length[r]; i++) begin
+      written[first[r]+i] = config_value(first[r] + i);
+      data.push_back(written[first[r]+i]);
+      note_write(first[r] + i, written[first[r]+i]);
+    end
+    u_jtag.reg_write_block(first[r], data);
+  end
+  wait_bx(2);
+  expect_written(written);
+
   chamber.noise_per_million = 1000;
   chamber.noise_on = 1;
-  write_reg(ADDR_SCRATCH, 32'h5555_AAAA);
-  traffic(100, 25);
-  `LIA_CLCT_TB_UPSET(dut.u_cfg.u_regs.u_trig_ctrl.u_copy_b.copy_r, 19, 14)
-  @(negedge clk);
-  check(
-      dut.u_cfg.u_regs.u_trig_ctrl.u_copy_b.copy_r === dut.u_cfg.u_regs.u_trig_ctrl.u_copy_a.copy_r,
-      "TRIG_CTRL copy not corrected within a cycle");
-  traffic(100, 25);
-  `LIA_CLCT_TB_UPSET(dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r, 32, 31)
-  @(negedge clk);
-  check(dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r === dut.u_cfg.u_regs.u_scratch.u_copy_c.copy_r,
-        "SCRATCH copy not corrected within a cycle");
-  traffic(100, 25);
-  `LIA_CLCT_TB_UPSET(dut.u_cfg.u_regs.u_orbit.u_copy_c.copy_r, 24, 3)
-  @(negedge clk);
-  check(dut.u_cfg.u_regs.u_orbit.u_copy_c.copy_r === dut.u_cfg.u_regs.u_orbit.u_copy_b.copy_r,
-        "ORBIT copy not corrected within a cycle");
-  traffic(100, 25);
+  traffic(60, 25);
+  targets.shuffle();
+  traffic_running = 1;
+  fork
+    traffic_while_running(25);
+    begin
+      foreach (targets[i]) begin
+        int addr = target_addr(targets[i]);
+        repeat ($urandom_range(60, 5)) @(posedge clk);
+        upset_one(targets[i], copy, $urandom_range(31, 0), reg_name(addr));
+        sb.upsets(1);
+        upsets++;
+        copy = (copy + 1) % 3;
+        if (upsets % 9 == 0) begin
+          read_reg(ADDR_CNT_UPSET, status);
+          check(status === 32'(upsets), $sformatf("CNT_UPSET %0d after %0d upsets", status, upsets
+                ));
+        end
+      end
+      traffic_running = 0;
+    end
+  join
   drain();
-  expect_reg(ADDR_SCRATCH);
-  expect_reg(ADDR_TRIG_CTRL);
-  expect_reg(ADDR_ORBIT);
+  expect_written(written);
   expect_reg(ADDR_CNT_UPSET);
   read_reg(ADDR_CNT_UPSET, status);
-  check(status === 32'd3, $sformatf("CNT_UPSET %0d after three single-cycle upsets", status));
+  check(status === 32'(upsets), $sformatf(
+        "CNT_UPSET %0d after %0d single-cycle upsets", status, upsets));
+  expect_reg(ADDR_STATUS);
   read_reg(ADDR_STATUS, status);
   check(status[1] === 1'b1, $sformatf("STATUS %08x without the upset flag", status));
   u_jtag.reg_write(ADDR_COMMAND, 32'h1);
@@ -1171,6 +1348,75 @@ task automatic test_clct_tmr_force();
   expect_reg(ADDR_STATUS);
   traffic(40, 25);
   drain();
+  $display("FIGURE clct_tmr_force_upsets %0d", upsets);
+  finish_test(1);
+endtask
+
+// one copy of the phase and BX counters, the other fast-control state and the automatic mask bits
+// upset under traffic, each repaired in a cycle and not counted, with no change at the outputs
+task automatic test_clct_tmr_control();
+  int targets[6] = '{
+      UPSET_PHASE,
+      UPSET_BXN,
+      UPSET_BX_FREE,
+      UPSET_DATING,
+      UPSET_CANDIDATE,
+      UPSET_AUTOMASK
+  };
+  int masked_lines[$];
+  bit [31:0] status;
+  int upsets = 0;
+
+  // stuck lines masked by the hot detection, so that mask upsets meet set and clear bits
+  write_reg(ADDR_AUTOMASK_CTRL, 32'h0104_0400);
+  write_reg(ADDR_FAST_CTRL, 32'h0000_0162);
+  for (int c = $urandom_range(40, 0); c < NUM_LINES; c += 41) front.stuck_high[c] = 1'b1;
+  chamber.noise_per_million = 1000;
+  chamber.noise_on = 1;
+  traffic(200, 25);
+  front.stuck_high = '0;
+  for (int c = 0; c < NUM_LINES; c++)
+    if (((sb.read(ADDR_AUTOMASK + c / 32) >> (c % 32)) & 32'h1) != 0) masked_lines.push_back(c);
+  check(masked_lines.size() > 0, "no line masked by the hot detection");
+
+  // a stray BX0 leaves an automatic resync candidate behind
+  strobes.nominal(STROBE_BX0, int'(current_bx()) + 10);
+  traffic(30, 25);
+
+  traffic_running = 1;
+  fork
+    traffic_while_running(25);
+    begin
+      foreach (targets[u]) begin
+        int width = control_width(targets[u]);
+        int flips = (targets[u] == UPSET_AUTOMASK) ? 16 : width;
+        for (int i = 0; i < flips; i++) begin
+          int bit_index = i;
+          if (targets[u] == UPSET_AUTOMASK && i % 2 == 0 && masked_lines.size() > 0) begin
+            masked_lines.shuffle();
+            bit_index = masked_lines[0];
+          end else if (targets[u] == UPSET_AUTOMASK) begin
+            bit_index = $urandom_range(width - 1, 0);
+          end
+          repeat ($urandom_range(90, 5)) @(posedge clk);
+          upset_one(targets[u], $urandom_range(2, 0), bit_index, control_name(targets[u]));
+          upsets++;
+        end
+      end
+      traffic_running = 0;
+    end
+  join
+  drain();
+  expect_reg(ADDR_CNT_UPSET);
+  read_reg(ADDR_CNT_UPSET, status);
+  check(status === 32'h0, $sformatf("CNT_UPSET %0d after upsets of control state only", status));
+  read_reg(ADDR_STATUS, status);
+  check(status[1] === 1'b0, $sformatf("STATUS %08x has the upset flag after control upsets", status
+        ));
+  expect_reg(ADDR_STATUS);
+  expect_block(ADDR_AUTOMASK, MASK_WORDS);
+  expect_block(ADDR_CNT_PRETRIG, 6);
+  $display("FIGURE clct_tmr_control_upsets %0d", upsets);
   finish_test(1);
 endtask
 
@@ -1278,6 +1524,10 @@ task automatic run_test(string name);
     "clct_tmr_force":
     fork
       test_clct_tmr_force();
+    join
+    "clct_tmr_control":
+    fork
+      test_clct_tmr_control();
     join
     "clct_registers":
     fork

@@ -133,6 +133,7 @@ module lia_tb_scoreboard
     last_write_bx = -1;
     last_write_cycle = -1;
     upset_changes.delete();
+    upset_corrections = 0;
     trigger_changes.delete();
     id_first.delete();
     id_last.delete();
@@ -239,12 +240,19 @@ module lia_tb_scoreboard
     if (value) upset_corrections++;
   endfunction
 
+  // A correction in the cycle of a clear leaves the flag set, whichever was noted first.
   function automatic bit upset_at(int at_cycle);
-    bit value = 0;
+    int last_set = -1;
+    int last_clear = -1;
     for (int i = 0; i < upset_changes.size(); i += 2) begin
-      if (upset_changes[i] <= at_cycle) value = upset_changes[i+1] != 0;
+      if (upset_changes[i] > at_cycle) continue;
+      if (upset_changes[i+1] == 0) begin
+        if (upset_changes[i] > last_clear) last_clear = upset_changes[i];
+      end else if (upset_changes[i] > last_set) begin
+        last_set = upset_changes[i];
+      end
     end
-    return value;
+    return last_set >= 0 && last_set >= last_clear;
   endfunction
 
   // readout model, one BX once its LCT word is known

@@ -1384,6 +1384,8 @@ task automatic test_cfg_counter_clear_increment();
   finish_test(1, 1);
 endtask
 
+`include "tests_upsets.svh"
+
 task automatic run_test(string name);
   start_reset(12);
   // Each test runs in a process of its own. Verilator copies a called task into its caller, and
@@ -1496,6 +1498,8 @@ task automatic run_test(string name);
       readout_test(name, handled);
       if (handled) return;
       changes_test(name, handled);
+      if (handled) return;
+      upsets_test(name, handled);
       if (handled) return;
       $display("TEST %s FAILED: unknown test", name);
       $fatal(1, "unknown test");

@@ -1566,6 +1566,9 @@ task automatic run_test(string name);
       test_clct_robustness();
     join
     default: begin
+      bit handled;
+      clct_upsets_test(name, handled);
+      if (handled) return;
       $display("TEST %s FAILED: unknown test", name);
       $fatal(1, "unknown test");
     end

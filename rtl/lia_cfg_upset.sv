@@ -61,19 +61,20 @@ module lia_cfg_upset #(
   assign o_flag  = upset_flag_r;
 
 `ifndef SYNTHESIS
+  // the sampled reset keeps the checks of the next cycle off an edge with reset low
   a_upset_from_correction :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upset |-> $past(|correction_r));
 
   a_flag_set_by_upset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upset |=> o_flag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && o_upset) |=> o_flag);
 
   a_flag_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_flag && !clear_r[UPSET_DELAY-1]) |=> o_flag);
+      (i_rst_n && o_flag && !clear_r[UPSET_DELAY-1]) |=> o_flag);
 
   a_flag_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (clear_r[UPSET_DELAY-1] && !o_upset) |=> !o_flag);
+      (i_rst_n && clear_r[UPSET_DELAY-1] && !o_upset) |=> !o_flag);
 `endif
 
 endmodule

@@ -83,24 +83,29 @@ def run_in(copy, template, filelists, duts, run, timeout):
     return status, ran
 
 
-def run_mutant(row, root, build, template, runs, filelists, duts, timeout):
-    copy = prepare(row, root, build)
-    if copy is None:
-        return row["id"], "line gone", "", None
+def select_runs(row, runs):
     selected = []
     # several top:regex terms, separated by spaces, run in the order given
     for term in row["test"].split():
         top, _, pattern = term.partition(":")
         selected += [r for r in runs if r[0] == top and re.search(pattern, r[1]) and r not in selected]
+    return selected
+
+
+def start_mutant(row, root, build, template, runs, filelists, duts, timeout):
+    """Copy, mutate and run the first selected test, which kills most mutants."""
+    copy = prepare(row, root, build)
+    if copy is None:
+        return row["id"], "line gone", row["test"], None, []
+    selected = select_runs(row, runs)
     if not selected:
-        return row["id"], "no test", row["test"], None
-    built = False
-    for run in selected:
-        status, ran = run_in(copy, template, filelists, duts, run, timeout)
-        built = built or ran
-        if status == "FAILED" and ran:
-            return row["id"], "killed", f"{run[0]} {run[1]}.s{run[2]}", (*run[:3], tuple(run[3]))
-    return row["id"], "survived" if built else "not built", "", None
+        return row["id"], "no test", row["test"], None, []
+    status, ran = run_in(copy, template, filelists, duts, selected[0], timeout)
+    return row["id"], copy, status, ran, selected
+
+
+def describe(run):
+    return f"{run[0]} {run[1]}.s{run[2]}"
 
 
 def main():
@@ -140,44 +145,80 @@ def main():
             sys.exit(f"at most two {block} mutants may be waived")
 
     results = {}
-    # a kill counts only if the same run passes on an unmutated copy; each such run starts at its first kill
+    # each kill is checked on an unmutated copy, started at the first kill by that run
     pristine = os.path.join(build, "unmutated")
     copy_tree(root, pristine)
+    # A mutant that survives its first test runs its other tests side by side, so that the survivors,
+    # which run every selected test, do not set the length of the whole run.
     with concurrent.futures.ProcessPoolExecutor(options.jobs) as pool:
-        jobs = [
-            pool.submit(run_mutant, row, root, build, template, runs, filelists, duts, options.timeout)
-            for row in rows
-        ]
+        pending = {}
+        outcomes = {}
         killers = {}
         checks = {}
-        for job in concurrent.futures.as_completed(jobs):
-            ident, status, detail, run = job.result()
+
+        def settle(ident, status, detail, run):
             results[ident] = status
             print(f"{ident} {status} {detail}".rstrip(), flush=True)
             if run is not None:
-                killers.setdefault(run, []).append(ident)
-                if run not in checks:
-                    checks[run] = pool.submit(run_in, pristine, template, filelists, duts, run, options.timeout)
+                key = (*run[:3], tuple(run[3]))
+                killers.setdefault(key, []).append(ident)
+                if key not in checks:
+                    checks[key] = pool.submit(run_in, pristine, template, filelists, duts, key, options.timeout)
+
+        for row in rows:
+            job = pool.submit(start_mutant, row, root, build, template, runs, filelists, duts, options.timeout)
+            pending[job] = (row["id"], None)
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for job in done:
+                ident, index = pending.pop(job)
+                if index is None:
+                    _, copy, status, ran, selected = job.result()
+                    if not selected:
+                        settle(ident, copy, status, None)
+                        continue
+                    if status == "FAILED" and ran:
+                        settle(ident, "killed", describe(selected[0]), selected[0])
+                        continue
+                    outcomes[ident] = {"selected": selected, "results": {0: (status, ran)}}
+                    for i, run in enumerate(selected[1:], start=1):
+                        job = pool.submit(run_in, copy, template, filelists, duts, run, options.timeout)
+                        pending[job] = (ident, i)
+                else:
+                    outcomes[ident]["results"][index] = job.result()
+                outcome = outcomes[ident]
+                if len(outcome["results"]) < len(outcome["selected"]):
+                    continue
+                kills = [i for i, (status, ran) in sorted(outcome["results"].items()) if status == "FAILED" and ran]
+                if kills:
+                    run = outcome["selected"][kills[0]]
+                    settle(ident, "killed", describe(run), run)
+                else:
+                    built = any(ran for _, ran in outcome["results"].values())
+                    settle(ident, "survived" if built else "not built", "", None)
+
+        # a kill counts only if the same run passes on an unmutated copy
         for run, job in checks.items():
             status, ran = job.result()
             if status != "PASSED" or not ran:
                 for ident in killers[run]:
                     results[ident] = "false kill"
-                    print(f"{ident} false kill: {run[0]} {run[1]}.s{run[2]} fails on the unmutated copy too")
+                    print(f"{ident} false kill: {describe(run)} fails on the unmutated copy too")
 
     killed = sum(1 for s in results.values() if s == "killed")
     survivors = [i for i, s in results.items() if s == "survived"]
     equivalent = [i for i in survivors if i in proved]
     unwaived = [i for i in survivors if i not in proved and i not in waivers]
-    # a row whose tests select nothing, or whose killing test fails unmutated, is not checked
-    unwaived += [i for i, s in results.items() if s in ("no test", "false kill")]
+    # a row that selects no test, whose killing test fails unmutated, whose copy does not build or whose
+    # line is gone is not checked, so it fails until the row is mended
+    unwaived += [i for i, s in results.items() if s in ("no test", "false kill", "not built", "line gone")]
     for ident in survivors:
         if ident in proved:
             print(f"{ident} proved equivalent: {proved[ident]}")
         elif ident in waivers:
             print(f"{ident} survived, waived: {waivers[ident]}")
     other = sum(1 for s in results.values() if s in ("not built", "line gone"))
-    print(f"{other} mutants did not build or lost their line")
+    print(f"{other} mutants did not build or lost their line (counted as failed)")
     print(f"{killed + len(equivalent)} passed, {len(unwaived)} failed")
     return 1 if unwaived else 0
 

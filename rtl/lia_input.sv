@@ -44,6 +44,24 @@ module lia_input
     end
   end
 
+  // The front end takes delayed sample a through the phase delay in cycle a + 2 and the filter in
+  // cycle a + 3, so both settings are delayed to match, and a change in BX B acts from sample 8B.
+  localparam int DELAY_STAGES = 2;
+  localparam int WIDTH_STAGES = 3;
+
+  logic [DELAY_STAGES-1:0][NUM_GROUPS-1:0][2:0] phase_delay_r;
+  logic [WIDTH_STAGES-1:0][7:0] width_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_delay_r <= {DELAY_STAGES{i_phase_delay}};
+      width_ok_r <= {WIDTH_STAGES{width_ok}};
+    end else begin
+      phase_delay_r <= {phase_delay_r[DELAY_STAGES-2:0], i_phase_delay};
+      width_ok_r <= {width_ok_r[WIDTH_STAGES-2:0], width_ok};
+    end
+  end
+
   // front end per 16-channel group
   logic [NUM_CHANNELS-1:0] filtered;
   logic [NUM_CHANNELS-1:0] edges;
@@ -57,8 +75,8 @@ module lia_input
         .i_rst_n(i_rst_n),
         .i_wire(i_wire[g*GROUP_CHANNELS+:GROUP_CHANNELS]),
         .i_phase(i_phase),
-        .i_delay(i_phase_delay[g]),
-        .i_width_ok(width_ok),
+        .i_delay(phase_delay_r[DELAY_STAGES-1][g]),
+        .i_width_ok(width_ok_r[WIDTH_STAGES-1]),
         .i_lockout(lockout),
         .o_filtered(filtered[g*GROUP_CHANNELS+:GROUP_CHANNELS]),
         .o_edges(edges[g*GROUP_CHANNELS+:GROUP_CHANNELS]),

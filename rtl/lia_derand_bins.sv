@@ -259,6 +259,13 @@ module lia_derand_bins
 `ifndef SYNTHESIS
   logic hit_outstanding_r;
   logic lct_outstanding_r;
+  logic reset_seen_r;
+
+  // A reset one edge long is over before the simulator samples the disable condition, so the
+  // latency checks are also disabled for the cycle after a reset edge, which drops reads in flight.
+  always_ff @(posedge i_clk) begin
+    reset_seen_r <= !i_rst_n;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -301,11 +308,12 @@ module lia_derand_bins
       lct_write |-> i_phase == LCT_WRITE_PHASE);
 
   a_hit_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || reset_seen_r)
       i_hit_rd_req |-> ##[6:13] o_hit_rd_valid);
 
   a_lct_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lct_rd_req |-> ##[3:4] o_lct_rd_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || reset_seen_r)
+      i_lct_rd_req |-> ##[3:4] o_lct_rd_valid);
 `endif
 
 endmodule

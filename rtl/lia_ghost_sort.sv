@@ -171,7 +171,7 @@ module lia_ghost_sort
 
   a_cand_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_phase != CAND_FIRST_PHASE
+      $past(i_rst_n) && i_phase != CAND_FIRST_PHASE
       |-> i_cand == cand_q && i_cand_bxn == cand_bxn_q && i_cand_bx_free == cand_bx_free_q);
 
   a_lct_phase :

@@ -86,19 +86,19 @@ module lia_input_capture
   )) == '0));
 
   a_masked_one_shot_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |=> ((active & $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && capture |=> ((active & $past(
       i_mask
   )) == '0));
 
   a_hits_change_in_phase5 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((hits_r != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && ((hits_r != $past(
       hits_r
   )) || (raw_edges_r != $past(
       raw_edges_r
   ))) |-> (i_phase == PHASE_W'(5)));
 
   a_stretched_change_in_phase6 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (stretched_r != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && (stretched_r != $past(
       stretched_r
   )) |-> (i_phase == PHASE_W'(6)));
 `endif

@@ -143,7 +143,7 @@ module lia_pattern
 
   a_cand_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_q != CAND_PHASE
+      $past(i_rst_n) && phase_q != CAND_PHASE
       |-> o_cand == cand_q && o_cand_bxn == cand_bxn_q && o_cand_bx_free == cand_bx_free_q);
 
   a_pretrig_pulse :

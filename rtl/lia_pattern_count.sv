@@ -107,7 +107,7 @@ module lia_pattern_count
 
   a_count_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_q != COUNT_PHASE |-> o_collision_layers == collision_q && o_accel_layers == accel_q);
+      $past(i_rst_n) && phase_q != COUNT_PHASE |-> o_collision_layers == collision_q && o_accel_layers == accel_q);
 `endif
 
 endmodule

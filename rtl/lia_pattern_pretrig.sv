@@ -81,7 +81,7 @@ module lia_pattern_pretrig
 
   a_line_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_q != PRETRIG_PHASE |-> line_r == line_q);
+      $past(i_rst_n) && phase_q != PRETRIG_PHASE |-> line_r == line_q);
 
   a_bx_free_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -57,7 +57,7 @@ module lia_tmr_reg #(
 
 `ifndef SYNTHESIS
   a_scrubbed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load |=> (o_q == $past(voted)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_load |=> (o_q == $past(voted)));
 `endif
 
 endmodule

@@ -168,6 +168,12 @@ Fast-control and configuration tests
    * - ``cfg_counter_clear_increment``
      - A SCRATCH copy inverted in the last cycle before a clear of CNT_UPSET takes effect, so that the
        correction meets the clear. CNT_UPSET reads zero afterwards, and a later correction counts one.
+   * - ``cfg_upset_clear_timing``
+     - A clear of the upset flag by COMMAND bit 2, each time with one copy of SCRATCH, TRIG_CTRL or ORBIT
+       inverted for one cycle 9, 5, 2 or 1 cycles before the cycle in which the clear acts, in that cycle,
+       or 1, 2 or 7 cycles after it, twice each in random order under traffic. STATUS shows the flag clear
+       after a correction before the clear and set otherwise, and CNT_UPSET counts every correction,
+       against the specification and the model.
    * - ``cfg_counters``
      - Every counter cleared, then a mixed run with noise, hot, stuck and chattering channels, glitches
        and too-wide strobes. Every counter and the AUTOMASK registers against the model, then cleared.
@@ -198,6 +204,20 @@ Fast-control and configuration tests
        on the link across them, some let H1 first show 2 cycles before to 5 cycles after the change, and
        some hold the previous event's T1 so that H0 first shows next to the change. Every header is
        exact outside the span of the specification and may carry either ID inside it.
+   * - ``cfg_change_filter``
+     - The filter width (0, 1, 8 and values between) and whole PHASE_DELAY words written at random TCK
+       phases while tracks, noise and L1As flow. Short and bounced pulses start and end on either side
+       of the first sample of each BX of effect, tracks pre-trigger from the BX before it to two BX
+       after, and an L1A reads out BX B - 4 to B + 5. Every LCT outside the free window and every event
+       against the model, which applies a new width or delay from the first delayed sample of BX B.
+       CNT_PRETRIG and CNT_LCT are cleared after the last change, then every counter and the AUTOMASK
+       registers are compared with the model.
+   * - ``readout_chamber_id_start``
+     - Chamber ID changed about every 80 BX with events queued behind a link ready a tenth of the time.
+       Three rounds in four hold the previous event's T0 and let it go so that its T1 first shows 3
+       cycles before to 2 cycles after the change, then hold T1 for 8 to 120 cycles. The fourth holds a
+       T1 so that the next H0 first shows in the cycle of the change or the one before. Every header is
+       compared with the model, and every event whose span holds one written ID must carry it.
    * - ``fast_orbit_change``
      - The orbit is shortened while the BX counter is one below, at and above the new length minus one,
        with a track in every BX, and a new offset is set next to a BC reset. Every BXN against the
@@ -209,6 +229,12 @@ Fast-control and configuration tests
    * - ``reset_mid_traffic``
      - ``i_rst_n`` in the middle of traffic and readout, then an L1A and a TAP access in cycle 0.
        Configuration back to its reset values, later traffic against the model.
+   * - ``reset_one_edge``
+     - ``i_rst_n`` low for exactly one rising edge in each phase 0 to 7 in turn, with L1As in flight, the
+       upset flag set and, in odd phases, the TAP in Shift-DR. In cycle 0 ``o_lct`` is zero and ``o_busy``,
+       ``o_tdo_en`` and ``o_daq_valid`` are low, and an L1A from cycle 0 is taken. IDCODE, SCRATCH,
+       TRIG_CTRL, the upset flag and CNT_UPSET are back at their reset values, and the traffic after each
+       reset matches the model. An assertion fails the run.
 
 Cover points
 ------------
@@ -346,9 +372,11 @@ Requests that meet
    * - Last word of an event and an L1A in one cycle
      - ``tb_match release_at_notice``
    * - Configuration change with LCTs in flight
-     - ``cfg_change_trigger``
+     - ``cfg_change_trigger``, ``cfg_change_filter``
    * - Configuration change with events pending
      - ``cfg_change_readout``, ``readout_mode_change``
+   * - Chamber ID change while an event waits for the link
+     - ``readout_chamber_id_change``, ``readout_chamber_id_start``
 
 The two triplication cases place the upset in the last cycle before the BX boundary at which the write
 takes effect. The tests first shift the TAP so that TCK is first seen low after Update-DR in phase 1,
@@ -358,10 +386,9 @@ checked against the copies of the written register.
 Known limits
 ------------
 
-No test changes the filter width or a phase delay while hits arrive. The design takes the chamber ID
-late in the span that the specification allows, so ``readout_chamber_id_change`` exercises the end of
-the span and never its start. The
-random L1A source of the tests keeps L1As two BX apart, so that only ``fast_two_l1a_one_bx`` meets two
+The design takes the chamber ID late in the span that the specification allows, so no event of
+``readout_chamber_id_change`` or ``readout_chamber_id_start`` has shown the old ID inside a span that
+holds a change. ``cfg_change_filter`` keeps the stretch at 6 and the lockout at 1. The random L1A source of the tests keeps L1As two BX apart, so that only ``fast_two_l1a_one_bx`` meets two
 L1As in one BX. The upsets of ``cfg_tmr_control`` and the same-cycle tests force copies by hierarchical
 name, and ``cfg_change_trigger`` reads the SCRATCH copies, so they follow the instance names of the
 design. The hit ring's contents
@@ -470,12 +497,18 @@ the write.
    * - ``clct_reset_mid``
      - ``i_rst_n`` alone in mid-traffic, with a BX0 and a TCK edge in cycle 0 and the registers back at
        their reset values.
+   * - ``clct_reset_one_edge``
+     - As ``reset_one_edge``, with a BX0 from cycle 0, ``o_clct`` zero and ``o_tdo_en`` low in cycle 0,
+       and every CLCT after each reset against the model.
    * - ``clct_trst_mid``
      - ``i_trst_n`` and five TMS high in the middle of a write, each followed by an access at once. The
        trigger path and the registers keep running.
    * - ``clct_tmr_force``
      - One copy of TRIG_CTRL, SCRATCH and ORBIT flipped for one cycle under traffic: corrected in the
        next cycle, CNT_UPSET reads 3, the upset flag is set and clears by COMMAND.
+   * - ``clct_upset_clear_timing``
+     - As ``cfg_upset_clear_timing`` with COMMAND bit 0 and the clear placed in a chosen BX. STATUS and
+       CNT_UPSET against the specification and the model.
    * - ``clct_registers``
      - Reset value of every register and of the addresses next to them against the register map typed
        into the test, ones and random values through every address with only RW bits kept,

@@ -151,7 +151,8 @@ fourth finding, CR-4, came up while the decoder was specified.
      - medium
      - After reset and a change of BX delay, sample phase or enable, the CFEB's decoders are held until
        their line shows two 0 bits in a row.
-     - ``tb_clct clct_cr1_delay``, ``clct_cr1_reset``; the formal proof of the triad decoder
+     - ``tb_clct clct_cr1_delay``, ``clct_cr1_reset``; the formal proofs of the triad decoder and of the
+       cathode input unit
    * - CR-2
      - A CFEB is enabled at the start of BX 200 and one of its lines started a triad in BX 199. The enable
        is checked on the decoded hit in BX 201, finds the CFEB enabled, and the hit dated 199 turns a
@@ -159,7 +160,8 @@ fourth finding, CR-4, came up while the decoder was specified.
      - medium
      - The mask and enable in effect in the aligned BX of the start bit are taken with it and gate the
        emitted hit. Setting a mask still clears the line's one-shots at once.
-     - ``tb_clct clct_cr2_enable``; the masked-line invariant of every ``tb_clct`` test
+     - ``tb_clct clct_cr2_enable``; the masked-line invariant of every ``tb_clct`` test; the formal proof of
+       the cathode input unit
    * - CR-3
      - Key 100 pre-triggers in BX 297 and is sent at 299 with a drift delay of 2. The delay becomes 4 at
        BX 300, the tap reads the entry of 297 again at 301 and a second CLCT with the same BXN leaves.
@@ -174,4 +176,41 @@ fourth finding, CR-4, came up while the decoder was specified.
        from bits of both phases.
      - medium
      - A phase change holds the decoders from aligned bit k + D, the first bit taken with the new phase.
-     - ``tb_clct clct_cr1_delay``, ``tb_clct_input settings``
+     - ``tb_clct clct_cr1_delay``, ``tb_clct_input settings``; the formal proof of the cathode input unit
+
+RTL review findings
+-------------------
+
+A review of the cathode RTL against its specification found the faults below in units that both blocks
+share. Each was fixed in the design. The tests of RV-1 and RV-3 fail on the old design. RV-2, RV-4 and
+RV-5 change the structure, not the waveforms, so their tests check that the fixed design keeps its
+behaviour, and the upset they guard against was shown only on the unit alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Case
+     - Fault and fix
+     - Test or run
+   * - RV-1
+     - A correction one or two cycles before a clear of the upset flag left the flag set, because the
+       flag was set two cycles after the correction and cleared at once. The clear is now delayed by the
+       same two cycles.
+     - ``tb_alct cfg_upset_clear_timing``, ``tb_clct clct_upset_clear_timing``
+   * - RV-2
+     - The three copies of the BX counter, the resync candidate and the L1A counter loaded one
+       precomputed register, so an upset in it reached every copy. The next values are now formed from
+       the vote in the loading cycle.
+     - ``tb_alct cfg_tmr_control``, ``tb_clct clct_tmr_control``
+   * - RV-3
+     - Checks that compare with the previous cycle fired after a reset one edge long.
+     - ``tb_alct reset_one_edge``, ``tb_clct clct_reset_one_edge``
+   * - RV-4
+     - A single upset of the pending flag of the write hold or of the TAP's write request could replay or
+       drop a register write. Both are triplicated.
+     - ``make formal`` (TAP proof with the triplicated request)
+   * - RV-5
+     - ``o_bx_strobe`` left the fast control unit from a decoder of the voted phase. It now comes from a
+       flop.
+     - every top-level test (the scoreboards check ``o_bx_strobe`` in every cycle)

@@ -504,15 +504,26 @@ the write.
      - ``i_trst_n`` and five TMS high in the middle of a write, each followed by an access at once. The
        trigger path and the registers keep running.
    * - ``clct_tmr_force``
-     - One copy of TRIG_CTRL, SCRATCH and ORBIT flipped for one cycle under traffic: corrected in the
-       next cycle, CNT_UPSET reads 3, the upset flag is set and clears by COMMAND.
+     - Every RW register of the map (SCRATCH, INPUT_CTRL, AUTOMASK_CTRL, TRIG_CTRL, FAST_CTRL, ORBIT,
+       each CFEB_CTRL, PATTERN and HOT_MASK word) written away from its reset value, then one copy of
+       each inverted in one random bit for one cycle in traffic, in random order with the copy letter
+       rotating. Each copy agrees again in the next cycle, CNT_UPSET equals the number of upsets after
+       every ninth and at the end, every register reads what was written, the upset flag is set and
+       clears by COMMAND, and every CLCT equals the model's.
+   * - ``clct_tmr_control``
+     - One copy of the phase counter, the BX counter and the fast control's ``u_bx_free``, ``u_dating``
+       and resync candidate (every bit), and of 16 automatic mask bits, half of them set, inverted for
+       one cycle in traffic with an automatic resync candidate held. Each copy agrees again in the next
+       cycle, CNT_UPSET stays zero, the upset flag stays clear, and every CLCT and ``o_bx_strobe`` equal
+       the model's.
    * - ``clct_upset_clear_timing``
      - As ``cfg_upset_clear_timing`` with COMMAND bit 0 and the clear placed in a chosen BX. STATUS and
        CNT_UPSET against the specification and the model.
    * - ``clct_registers``
      - Reset value of every register and of the addresses next to them against the register map typed
        into the test, ones and random values through every address with only RW bits kept,
-       write-1-to-clear on AUTOMASK, write-to-clear on the counters, block access.
+       write-1-to-clear on AUTOMASK, write-to-clear on the counters, block access. At seven CFEBs it
+       runs as four slices of the address list (``+PART``, ``+PARTS``), the last with the clears.
    * - ``clct_header``
      - Every address and field of ``sw/lia_clct_regs.h`` against the register map typed into the test.
    * - ``clct_counters``
@@ -598,3 +609,7 @@ of them is not hit.
    * - ``ghost_pair_same_bx``, ``ghost_pair_next_bx``
      - candidates within the ghost distance in the same and in the next BX
      - ``clct_ghosts``
+
+``clct_tmr_force`` and ``clct_tmr_control`` force copies by hierarchical name, so they follow the
+instance names of the design. They upset copies of triplicated registers only, and the fast control's
+L1A counter, the TAP's write request and the write hold's pending flag are not upset by a cathode test.

@@ -40,6 +40,11 @@ def read_known(path):
     return known
 
 
+def known_reason(known, name):
+    """The known issue of a run, listed by its run name (test.sSEED) or by its test name."""
+    return known.get(name, known.get(name.rsplit(".s", 1)[0]))
+
+
 def run_one(template, filelists, duts, build, top, test, seed, args, timeout):
     name = f"{test}.s{seed}"
     log_path = os.path.join(build, f"{top}.{name}.log")
@@ -115,13 +120,14 @@ def main():
             test = name.rsplit(".s", 1)[0]
             for figure, value in figures:
                 print(f"  figure {figure} = {value} ({name})")
+            issue = known_reason(known, name)
             if status == "PASSED":
                 passed += 1
-                note = "  (listed as a known issue, now passing)" if test in known else ""
+                note = "  (listed as a known issue, now passing)" if issue is not None else ""
                 print(f"PASS {name} {elapsed:.0f}s{note}")
-            elif test in known:
+            elif issue is not None:
                 expected += 1
-                print(f"KNOWN {name}: {reason} -- known issue: {known[test]}")
+                print(f"KNOWN {name}: {reason} -- known issue: {issue}")
             else:
                 failed += 1
                 print(f"FAIL {name}: {reason}")

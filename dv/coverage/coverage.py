@@ -16,7 +16,7 @@ import time
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
-from run_tests import RESULT, read_known, read_list  # noqa: E402
+from run_tests import RESULT, known_reason, read_known, read_list  # noqa: E402
 
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
@@ -366,9 +366,9 @@ def build_and_run(root, build, runs, filelists, known, jobs, build_timeout, time
                 counts["passed"] += 1
                 data_files.append(data_path)
                 print(f"PASS {top} {name} {elapsed:.0f}s", flush=True)
-            elif test in known:
+            elif known_reason(known, name) is not None:
                 counts["expected"] += 1
-                print(f"KNOWN {top} {name}: {reason} -- known issue: {known[test]}", flush=True)
+                print(f"KNOWN {top} {name}: {reason} -- known issue: {known_reason(known, name)}", flush=True)
             else:
                 counts["failed"] += 1
                 print(f"FAIL {top} {name}: {reason}", flush=True)

@@ -14,7 +14,7 @@ import shutil
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-from run_tests import read_known, read_list, run_one  # noqa: E402
+from run_tests import known_reason, read_known, read_list, run_one  # noqa: E402
 
 TEST_LINE = re.compile(r"^TEST \S+ (PASSED|FAILED)", re.M)
 
@@ -133,7 +133,7 @@ def main():
     duts = dict(item.split("=", 1) for item in options.dut)
     # a listed known issue fails without any mutant, so its failure kills nothing
     known = read_known(options.known)
-    runs = [r for r in read_list(options.list) if r[1] not in known]
+    runs = [r for r in read_list(options.list) if known_reason(known, f"{r[1]}.s{r[2]}") is None]
     rows = [r for r in read_table(options.table) if re.search(options.units, r["unit"])]
     waivers = read_waivers(options.waivers)
     proved = read_waivers(options.proved)

@@ -141,12 +141,15 @@ task automatic readout_drain(int max_bx = 40000);
   readout_check_busy();
 endtask
 
-task automatic readout_end(string name, int min_events = 1);
+// min_events counts L1As sent; with lost_allowed, the L1As that the model counts as lost are taken off
+task automatic readout_end(string name, int min_events = 1, bit lost_allowed = 0);
   int total;
+  int required;
   readout_drain();
   u_sb.drain_check();
-  if (u_sb.events_compared < min_events)
-    readout_fail($sformatf("only %0d events compared", u_sb.events_compared));
+  required = lost_allowed ? min_events - u_sb.readout.count_lost : min_events;
+  if (u_sb.events_compared < required)
+    readout_fail($sformatf("only %0d events compared, %0d required", u_sb.events_compared, required));
   total = readout_errors + u_sb.errors + u_sink.errors + u_jtag.errors;
   $display("FIGURE %s_events %0d", name, u_sb.events_compared);
   $display("FIGURE %s_words %0d", name, u_sb.event_words_compared);
@@ -196,7 +199,8 @@ task automatic test_readout_overlap();
     readout_l1a(bx);
     bx += $urandom_range(12, 1);
   end
-  readout_end("readout_overlap", 60);
+  // a burst of short gaps can fill the queue, and the L1As it then loses are specified
+  readout_end("readout_overlap", 60, 1);
 endtask
 
 // L = 480 with N = 32 and P = 31, then the smallest L + P (drift delay 3 plus 3)

@@ -388,7 +388,13 @@ Known limits
 
 The design takes the chamber ID late in the span that the specification allows, so no event of
 ``readout_chamber_id_change`` or ``readout_chamber_id_start`` has shown the old ID inside a span that
-holds a change. ``cfg_change_filter`` keeps the stretch at 6 and the lockout at 1. The random L1A source of the tests keeps L1As two BX apart, so that only ``fast_two_l1a_one_bx`` meets two
+holds a change. ``cfg_change_filter`` keeps the stretch at 6 and the lockout at 1.
+``cfg_change_trigger`` requires 200 compared LCT words, and random settings that leave the trigger
+nearly idle miss it on some seeds (205 at two slices, listed as a known issue). An LCT pre-triggered in
+the first BX after a change's free window is cancelled against the survivors of the window's last BX,
+which the specification leaves free, so the model and the design can differ on it (seed 239 at two
+slices, listed). ``readout_overlap`` can fill the queue, and its event count takes off the L1As that are
+then lost. The random L1A source of the tests keeps L1As two BX apart, so that only ``fast_two_l1a_one_bx`` meets two
 L1As in one BX. The upsets of ``cfg_tmr_control`` and the same-cycle tests force copies by hierarchical
 name, and ``cfg_change_trigger`` reads the SCRATCH copies, so they follow the instance names of the
 design. The hit ring's contents

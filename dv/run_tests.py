@@ -117,7 +117,6 @@ def main():
         ]
         for job in jobs:
             name, status, reason, figures, elapsed = job.result()
-            test = name.rsplit(".s", 1)[0]
             for figure, value in figures:
                 print(f"  figure {figure} = {value} ({name})")
             issue = known_reason(known, name)

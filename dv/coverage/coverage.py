@@ -361,14 +361,14 @@ def build_and_run(root, build, runs, filelists, known, jobs, build_timeout, time
 
         for future in concurrent.futures.as_completed(run_futures):
             top, name, status, reason, elapsed, data_path = future.result()
-            test = name.rsplit(".s", 1)[0]
+            issue = known_reason(known, name)
             if status == "PASSED":
                 counts["passed"] += 1
                 data_files.append(data_path)
                 print(f"PASS {top} {name} {elapsed:.0f}s", flush=True)
-            elif known_reason(known, name) is not None:
+            elif issue is not None:
                 counts["expected"] += 1
-                print(f"KNOWN {top} {name}: {reason} -- known issue: {known_reason(known, name)}", flush=True)
+                print(f"KNOWN {top} {name}: {reason} -- known issue: {issue}", flush=True)
             else:
                 counts["failed"] += 1
                 print(f"FAIL {top} {name}: {reason}", flush=True)

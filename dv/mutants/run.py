@@ -93,15 +93,15 @@ def select_runs(row, runs):
 
 
 def start_mutant(row, root, build, template, runs, filelists, duts, timeout):
-    """Copy, mutate and run the first selected test, which kills most mutants."""
+    """Copy, mutate and run the first selected test, which kills most mutants. Gives the copy, the
+    selected runs and the first run's status and whether it ran, or why the row cannot be checked."""
     copy = prepare(row, root, build)
     if copy is None:
-        return row["id"], "line gone", row["test"], None, []
+        return copy, [], None, "line gone"
     selected = select_runs(row, runs)
     if not selected:
-        return row["id"], "no test", row["test"], None, []
-    status, ran = run_in(copy, template, filelists, duts, selected[0], timeout)
-    return row["id"], copy, status, ran, selected
+        return copy, [], None, "no test"
+    return copy, selected, run_in(copy, template, filelists, duts, selected[0], timeout), None
 
 
 def describe(run):
@@ -165,6 +165,7 @@ def main():
                 if key not in checks:
                     checks[key] = pool.submit(run_in, pristine, template, filelists, duts, key, options.timeout)
 
+        tests_of = {row["id"]: row["test"] for row in rows}
         for row in rows:
             job = pool.submit(start_mutant, row, root, build, template, runs, filelists, duts, options.timeout)
             pending[job] = (row["id"], None)
@@ -173,10 +174,11 @@ def main():
             for job in done:
                 ident, index = pending.pop(job)
                 if index is None:
-                    _, copy, status, ran, selected = job.result()
-                    if not selected:
-                        settle(ident, copy, status, None)
+                    copy, selected, first, unchecked = job.result()
+                    if unchecked:
+                        settle(ident, unchecked, tests_of[ident], None)
                         continue
+                    status, ran = first
                     if status == "FAILED" and ran:
                         settle(ident, "killed", describe(selected[0]), selected[0])
                         continue

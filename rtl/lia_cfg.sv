@@ -53,6 +53,7 @@ module lia_cfg
   logic [31:0] rd_data;
 
   logic apply;
+  logic [2:0] apply_copies;
   logic [15:0] apply_addr;
   logic [31:0] apply_data;
 
@@ -90,6 +91,7 @@ module lia_cfg
       .o_tdo(o_tdo),
       .o_tdo_en(o_tdo_en),
       .o_apply(apply),
+      .o_apply_copies(apply_copies),
       .o_apply_addr(apply_addr),
       .o_apply_data(apply_data),
       .o_rd_req(rd_req),
@@ -103,7 +105,7 @@ module lia_cfg
   ) u_regs (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_apply(apply),
+      .i_apply(apply_copies),
       .i_addr(apply_addr),
       .i_data(apply_data),
       .i_clear_upset(clear_upset_r),

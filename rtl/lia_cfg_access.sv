@@ -15,6 +15,7 @@ module lia_cfg_access
     output logic               o_tdo_en,
     // writes, held to the end of the bx
     output logic               o_apply,
+    output logic [        2:0] o_apply_copies,
     output logic [       15:0] o_apply_addr,
     output logic [       31:0] o_apply_data,
     // reads
@@ -24,7 +25,7 @@ module lia_cfg_access
     input  logic [       31:0] i_rd_data
 );
 
-  logic wr_req;
+  logic [ 2:0] wr_req;
   logic [15:0] wr_addr;
   logic [31:0] wr_data;
 
@@ -56,6 +57,7 @@ module lia_cfg_access
       .i_wr_addr(wr_addr),
       .i_wr_data(wr_data),
       .o_apply(o_apply),
+      .o_apply_copies(o_apply_copies),
       .o_addr(o_apply_addr),
       .o_data(o_apply_data)
   );

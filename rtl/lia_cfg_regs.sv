@@ -8,7 +8,7 @@ module lia_cfg_regs
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
-    input  logic                         i_apply,
+    input  logic [             2:0]      i_apply,
     input  logic [            15:0]      i_addr,
     input  logic [            31:0]      i_data,
     input  logic                         i_clear_upset,
@@ -157,7 +157,9 @@ module lia_cfg_regs
       trigger: CFG_DEFAULT.spy_trigger
   };
 
-  logic [NUM_REGS-1:0] load;
+  logic [NUM_REGS-1:0] select;
+  logic [NUM_REGS-1:0][2:0] load;
+  logic [NUM_REGS-1:0] written;
   logic [NUM_REGS-1:0] mismatch;
 
   input_ctrl_t input_ctrl_d;
@@ -185,26 +187,34 @@ module lia_cfg_regs
 
   // write decode
   always_comb begin
-    load = '0;
-    load[R_SCRATCH] = i_apply && (i_addr == LIA_REG_SCRATCH);
-    load[R_INPUT_CTRL] = i_apply && (i_addr == LIA_REG_INPUT_CTRL);
-    load[R_INJECT_CTRL] = i_apply && (i_addr == LIA_REG_INJECT_CTRL);
-    load[R_AUTOMASK_CTRL] = i_apply && (i_addr == LIA_REG_AUTOMASK_CTRL);
-    load[R_TRIG_CTRL] = i_apply && (i_addr == LIA_REG_TRIG_CTRL);
-    load[R_COLLISION_ENVELOPE] = i_apply && (i_addr == LIA_REG_COLLISION_ENVELOPE);
-    load[R_ACCEL_ENVELOPE] = i_apply && (i_addr == LIA_REG_ACCEL_ENVELOPE);
-    load[R_FAST_CTRL] = i_apply && (i_addr == LIA_REG_FAST_CTRL);
-    load[R_ORBIT] = i_apply && (i_addr == LIA_REG_ORBIT);
-    load[R_L1A_OFFSET] = i_apply && (i_addr == LIA_REG_L1A_OFFSET);
-    load[R_READOUT_CTRL] = i_apply && (i_addr == LIA_REG_READOUT_CTRL);
-    load[R_READOUT_ID] = i_apply && (i_addr == LIA_REG_READOUT_ID);
-    load[R_SPY_CTRL] = i_apply && (i_addr == LIA_REG_SPY_CTRL);
+    select = '0;
+    select[R_SCRATCH] = (i_addr == LIA_REG_SCRATCH);
+    select[R_INPUT_CTRL] = (i_addr == LIA_REG_INPUT_CTRL);
+    select[R_INJECT_CTRL] = (i_addr == LIA_REG_INJECT_CTRL);
+    select[R_AUTOMASK_CTRL] = (i_addr == LIA_REG_AUTOMASK_CTRL);
+    select[R_TRIG_CTRL] = (i_addr == LIA_REG_TRIG_CTRL);
+    select[R_COLLISION_ENVELOPE] = (i_addr == LIA_REG_COLLISION_ENVELOPE);
+    select[R_ACCEL_ENVELOPE] = (i_addr == LIA_REG_ACCEL_ENVELOPE);
+    select[R_FAST_CTRL] = (i_addr == LIA_REG_FAST_CTRL);
+    select[R_ORBIT] = (i_addr == LIA_REG_ORBIT);
+    select[R_L1A_OFFSET] = (i_addr == LIA_REG_L1A_OFFSET);
+    select[R_READOUT_CTRL] = (i_addr == LIA_REG_READOUT_CTRL);
+    select[R_READOUT_ID] = (i_addr == LIA_REG_READOUT_ID);
+    select[R_SPY_CTRL] = (i_addr == LIA_REG_SPY_CTRL);
     for (int w = 0; w < DELAY_WORDS; w++) begin
-      load[R_DELAY+w] = i_apply && (int'(i_addr) == int'(LIA_REG_PHASE_DELAY) + w);
+      select[R_DELAY+w] = (int'(i_addr) == int'(LIA_REG_PHASE_DELAY) + w);
     end
     for (int w = 0; w < MASK_WORDS; w++) begin
-      load[R_HOT_MASK+w] = i_apply && (int'(i_addr) == int'(LIA_REG_HOT_MASK) + w);
-      load[R_INJECT_PATTERN+w] = i_apply && (int'(i_addr) == int'(LIA_REG_INJECT_PATTERN) + w);
+      select[R_HOT_MASK+w] = (int'(i_addr) == int'(LIA_REG_HOT_MASK) + w);
+      select[R_INJECT_PATTERN+w] = (int'(i_addr) == int'(LIA_REG_INJECT_PATTERN) + w);
+    end
+  end
+
+  // each copy loads on its own copy of the apply strobe
+  always_comb begin
+    for (int r = 0; r < NUM_REGS; r++) begin
+      load[r] = select[r] ? i_apply : 3'b000;
+      written[r] = |load[r];
     end
   end
 
@@ -304,6 +314,7 @@ module lia_cfg_regs
   end
 
   // control registers
+  /* verilator lint_off PINCONNECTEMPTY */
   lia_tmr_reg #(
       .WIDTH(32),
       .RESET_VALUE('0)
@@ -311,8 +322,9 @@ module lia_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_SCRATCH]),
-      .i_d(i_data),
+      .i_d({3{i_data}}),
       .o_q(o_scratch),
+      .o_vote(),
       .o_mismatch(mismatch[R_SCRATCH])
   );
 
@@ -323,8 +335,9 @@ module lia_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_INPUT_CTRL]),
-      .i_d(input_ctrl_d),
+      .i_d({3{input_ctrl_d}}),
       .o_q(input_ctrl_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_INPUT_CTRL])
   );
 
@@ -335,8 +348,9 @@ module lia_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_INJECT_CTRL]),
-      .i_d(inject_ctrl_d),
+      .i_d({3{inject_ctrl_d}}),
       .o_q(inject_ctrl_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_INJECT_CTRL])
   );
 
@@ -347,8 +361,9 @@ module lia_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_AUTOMASK_CTRL]),
-      .i_d(automask_ctrl_d),
+      .i_d({3{automask_ctrl_d}}),
       .o_q(automask_ctrl_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_AUTOMASK_CTRL])
   );
 
@@ -359,8 +374,9 @@ module lia_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_TRIG_CTRL]),
-      .i_d(trig_ctrl_d),
+      .i_d({3{trig_ctrl_d}}),
       .o_q(trig_ctrl_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_TRIG_CTRL])
   );
 
@@ -371,8 +387,9 @@ module lia_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_COLLISION_ENVELOPE]),
-      .i_d(i_data[LIA_ENVELOPE_SHIFT+:LIA_ENVELOPE_BITS]),
+      .i_d({3{i_data[LIA_ENVELOPE_SHIFT+:LIA_ENVELOPE_BITS]}}),
       .o_q(collision_envelope_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_COLLISION_ENVELOPE])
   );
 
@@ -383,8 +400,9 @@ module lia_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_ACCEL_ENVELOPE]),
-      .i_d(i_data[LIA_ENVELOPE_SHIFT+:LIA_ENVELOPE_BITS]),
+      .i_d({3{i_data[LIA_ENVELOPE_SHIFT+:LIA_ENVELOPE_BITS]}}),
       .o_q(accel_envelope_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_ACCEL_ENVELOPE])
   );
 
@@ -395,8 +413,9 @@ module lia_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_FAST_CTRL]),
-      .i_d(fast_ctrl_d),
+      .i_d({3{fast_ctrl_d}}),
       .o_q(fast_ctrl_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_FAST_CTRL])
   );
 
@@ -407,8 +426,9 @@ module lia_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_ORBIT]),
-      .i_d(orbit_d),
+      .i_d({3{orbit_d}}),
       .o_q(orbit_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_ORBIT])
   );
 
@@ -419,8 +439,9 @@ module lia_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_L1A_OFFSET]),
-      .i_d(i_data[LIA_L1A_OFFSET_SHIFT+:LIA_L1A_OFFSET_BITS]),
+      .i_d({3{i_data[LIA_L1A_OFFSET_SHIFT+:LIA_L1A_OFFSET_BITS]}}),
       .o_q(l1a_offset_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_L1A_OFFSET])
   );
 
@@ -431,8 +452,9 @@ module lia_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_READOUT_CTRL]),
-      .i_d(readout_ctrl_d),
+      .i_d({3{readout_ctrl_d}}),
       .o_q(readout_ctrl_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_READOUT_CTRL])
   );
 
@@ -443,8 +465,9 @@ module lia_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_READOUT_ID]),
-      .i_d(readout_id_d),
+      .i_d({3{readout_id_d}}),
       .o_q(readout_id_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_READOUT_ID])
   );
 
@@ -455,8 +478,9 @@ module lia_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_SPY_CTRL]),
-      .i_d(spy_ctrl_d),
+      .i_d({3{spy_ctrl_d}}),
       .o_q(spy_ctrl_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_SPY_CTRL])
   );
 
@@ -472,8 +496,9 @@ module lia_cfg_regs
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_load(load[R_DELAY+w]),
-        .i_d(i_data[BITS-1:0]),
+        .i_d({3{i_data[BITS-1:0]}}),
         .o_q(delay_q[w*DELAY_WORD_BITS+:BITS]),
+        .o_vote(),
         .o_mismatch(mismatch[R_DELAY+w])
     );
   end
@@ -487,8 +512,9 @@ module lia_cfg_regs
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_load(load[R_HOT_MASK+w]),
-        .i_d(i_data),
+        .i_d({3{i_data}}),
         .o_q(o_hot_mask[32*w+:32]),
+        .o_vote(),
         .o_mismatch(mismatch[R_HOT_MASK+w])
     );
 
@@ -499,11 +525,14 @@ module lia_cfg_regs
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_load(load[R_INJECT_PATTERN+w]),
-        .i_d(i_data),
+        .i_d({3{i_data}}),
         .o_q(o_inject_pattern[32*w+:32]),
+        .o_vote(),
         .o_mismatch(mismatch[R_INJECT_PATTERN+w])
     );
   end
+
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // voted configuration
   always_comb begin
@@ -551,7 +580,7 @@ module lia_cfg_regs
   ) u_upset (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(load),
+      .i_load(written),
       .i_mismatch(mismatch),
       .i_clear(i_clear_upset),
       .o_upset(o_upset),
@@ -560,14 +589,14 @@ module lia_cfg_regs
 
 `ifndef SYNTHESIS
   a_load_at_bx_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |load |-> i_apply);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |load |-> |i_apply);
 
   a_one_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(load));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(select));
 
   a_copies_equal_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |load |=> ((mismatch & $past(
-      load
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|select && i_apply == '1) |=> ((mismatch & $past(
+      select
   )) == '0));
 `endif
 

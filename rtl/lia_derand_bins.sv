@@ -242,15 +242,23 @@ module lia_derand_bins
   /* verilator lint_on UNUSEDSIGNAL */
 
   // bins completely written
+  logic [2:0][PTR_W-1:0] fill_ptr_vote;
+  logic [2:0][PTR_W-1:0] fill_ptr_d;
+
+  for (genvar k = 0; k < 3; k++) begin : g_copy
+    assign fill_ptr_d[k] = fill_ptr_vote[k] + PTR_W'(1'b1);
+  end
+
   lia_tmr_reg #(
       .WIDTH(PTR_W),
       .RESET_VALUE('0)
   ) u_fill_ptr (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(fill),
-      .i_d(fill_ptr_q + PTR_W'(1'b1)),
+      .i_load({3{fill}}),
+      .i_d(fill_ptr_d),
       .o_q(fill_ptr_q),
+      .o_vote(fill_ptr_vote),
       .o_mismatch(fill_ptr_upset)
   );
 
@@ -259,12 +267,13 @@ module lia_derand_bins
 `ifndef SYNTHESIS
   logic hit_outstanding_r;
   logic lct_outstanding_r;
-  logic reset_seen_r;
+  logic [1:0] live_r;
 
-  // A reset one edge long is over before the simulator samples the disable condition, so the
-  // latency checks are also disabled for the cycle after a reset edge, which drops reads in flight.
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
   always_ff @(posedge i_clk) begin
-    reset_seen_r <= !i_rst_n;
+    live_r <= {live_r[0], i_rst_n};
   end
 
   always_ff @(posedge i_clk) begin
@@ -308,11 +317,11 @@ module lia_derand_bins
       lct_write |-> i_phase == LCT_WRITE_PHASE);
 
   a_hit_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || reset_seen_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
       i_hit_rd_req |-> ##[6:13] o_hit_rd_valid);
 
   a_lct_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || reset_seen_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
       i_lct_rd_req |-> ##[3:4] o_lct_rd_valid);
 `endif
 

@@ -48,8 +48,9 @@ module lia_derand_queue
     logic [DATA_COUNT_W-1:0] data_pending;
   } queue_state_t;
 
-  queue_state_t state_nxt;
   queue_state_t state_q;
+  queue_state_t [2:0] state_vote;
+  queue_state_t [2:0] state_d;
 
   logic notice;
   logic queue_full;
@@ -59,6 +60,7 @@ module lia_derand_queue
   logic create;
   logic release_data;
   logic lost_r;
+  logic [PENDING_W-1:0] pending_nxt;
 
   desc_t desc_new;
   desc_t desc_mem[QUEUE_DEPTH];
@@ -105,23 +107,38 @@ module lia_derand_queue
   // pointers and counts
   // A release in the cycle of a notice is applied after the notice is classified, so the leaving event
   // still counts as pending for it.
-  always_comb begin
-    state_nxt = state_q;
-    if (create) begin
-      state_nxt.desc_tail = state_q.desc_tail + QUEUE_ADDR_W'(1'b1);
+  function automatic queue_state_t queue_next(input queue_state_t state, input logic notice_now,
+                                              input logic done, input logic release_now);
+    logic add;
+    logic add_data;
+    queue_state_t next;
+
+    add = notice_now && (state.pending != QUEUE_SIZE);
+    add_data = add && (state.data_pending != DATA_SIZE);
+
+    next = state;
+    if (add) begin
+      next.desc_tail = state.desc_tail + QUEUE_ADDR_W'(1'b1);
     end
-    if (i_event_done) begin
-      state_nxt.desc_head = state_q.desc_head + QUEUE_ADDR_W'(1'b1);
+    if (done) begin
+      next.desc_head = state.desc_head + QUEUE_ADDR_W'(1'b1);
     end
-    state_nxt.pending = state_q.pending + PENDING_W'(create) - PENDING_W'(i_event_done);
-    if (o_notice_data) begin
-      state_nxt.data_tail = state_q.data_tail + DATA_ADDR_W'(1'b1);
+    next.pending = state.pending + PENDING_W'(add) - PENDING_W'(done);
+    if (add_data) begin
+      next.data_tail = state.data_tail + DATA_ADDR_W'(1'b1);
     end
-    if (release_data) begin
-      state_nxt.data_head = state_q.data_head + DATA_ADDR_W'(1'b1);
+    if (release_now) begin
+      next.data_head = state.data_head + DATA_ADDR_W'(1'b1);
     end
-    state_nxt.data_pending = state_q.data_pending + DATA_COUNT_W'(o_notice_data)
-        - DATA_COUNT_W'(release_data);
+    next.data_pending = state.data_pending + DATA_COUNT_W'(add_data) - DATA_COUNT_W'(release_now);
+    return next;
+  endfunction
+
+  assign pending_nxt = state_q.pending + PENDING_W'(create) - PENDING_W'(i_event_done);
+
+  // each copy steps from its own vote, and with nothing to do its next state is its vote
+  for (genvar k = 0; k < 3; k++) begin : g_copy
+    assign state_d[k] = queue_next(state_vote[k], notice, i_event_done, release_data);
   end
 
   // corrections of readout pointers are not configuration upsets and are not counted
@@ -135,9 +152,10 @@ module lia_derand_queue
   ) u_state (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(create || i_event_done),
-      .i_d(state_nxt),
+      .i_load('1),
+      .i_d(state_d),
       .o_q(state_q),
+      .o_vote(state_vote),
       .o_mismatch(state_upset)
   );
 
@@ -183,7 +201,7 @@ module lia_derand_queue
       o_busy   <= 1'b0;
       o_events <= '0;
     end else begin
-      o_busy <= (state_nxt.pending >= BUSY_PENDING);
+      o_busy <= (pending_nxt >= BUSY_PENDING);
       o_events.l1a_with_data <= o_notice_data;
       o_events.overflow <= notice_overflow;
       o_events.lost <= notice_lost;

@@ -25,23 +25,46 @@ module lia_fast
   logic [BXN_W-1:0] bxn;
   logic [L1A_NUM_W-1:0] l1a_count;
   logic [CAND_W-1:0] cand;
-  logic cand_valid;
-  logic [BXN_W-1:0] cand_age;
   logic date_now;
+
+  // each copy's own vote, and its next value computed from that vote
+  logic [2:0][PHASE_W-1:0] phase_vote;
+  logic [2:0][PHASE_W-1:0] phase_d;
+  logic [2:0][BX_FREE_W-1:0] bx_free_vote;
+  logic [2:0][BX_FREE_W-1:0] bx_free_d;
+  logic [2:0] bx_free_load;
+  logic [2:0] dating_vote;
+  logic [2:0] dating_load;
+  logic [2:0] date_now_copies;
+  logic [2:0][BXN_W-1:0] bxn_vote;
+  logic [2:0][BXN_W-1:0] bxn_d;
+  logic [2:0][L1A_NUM_W-1:0] l1a_count_vote;
+  logic [2:0][L1A_NUM_W-1:0] l1a_count_d;
+  logic [2:0][CAND_W-1:0] cand_vote;
+  logic [2:0][CAND_W-1:0] cand_d;
 
   // corrections of timing state are not configuration upsets, so the mismatch flags stay open
   /* verilator lint_off PINCONNECTEMPTY */
 
   // phase and free-running bx index
+  for (genvar k = 0; k < 3; k++) begin : g_phase_copy
+    assign phase_d[k] = phase_vote[k] + PHASE_W'(1);
+    assign bx_free_load[k] = (phase_vote[k] == PHASE_W'(PHASES - 1));
+    assign bx_free_d[k] = bx_free_vote[k] + BX_FREE_W'(1);
+    assign dating_load[k] = (phase_vote[k] == DATE_PHASE);
+    assign date_now_copies[k] = dating_load[k] && dating_vote[k];
+  end
+
   lia_tmr_reg #(
       .WIDTH(PHASE_W),
       .RESET_VALUE('0)
   ) u_phase (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(1'b1),
-      .i_d(phase + PHASE_W'(1)),
+      .i_load('1),
+      .i_d(phase_d),
       .o_q(phase),
+      .o_vote(phase_vote),
       .o_mismatch()
   );
 
@@ -51,9 +74,10 @@ module lia_fast
   ) u_bx_free (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(phase == PHASE_W'(PHASES - 1)),
-      .i_d(bx_free + BX_FREE_W'(1)),
+      .i_load(bx_free_load),
+      .i_d(bx_free_d),
       .o_q(bx_free),
+      .o_vote(bx_free_vote),
       .o_mismatch()
   );
 
@@ -66,9 +90,10 @@ module lia_fast
   ) u_dating (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(phase == DATE_PHASE),
-      .i_d(1'b1),
+      .i_load(dating_load),
+      .i_d('1),
       .o_q(dating),
+      .o_vote(dating_vote),
       .o_mismatch()
   );
 
@@ -128,38 +153,88 @@ module lia_fast
 
   assign seen = seen_r;
 
-  // next values from the voted counters, so that no single flop feeds all three copies
-  logic [BXN_W-1:0] bxn_base;
-  logic bxn_base_match;
-  logic [L1A_NUM_W-1:0] l1a_inc;
-  logic [L1A_NUM_W-1:0] l1a_offset_inc;
-  logic cand_due;
-  logic cand_keep;
-  logic [BXN_W:0] bxn_plus_one;
-  logic [BXN_W:0] cand_age_plus_one;
-
-  assign bxn_plus_one = {1'b0, bxn} + (BXN_W + 1)'(1);
-  assign cand_age_plus_one = {1'b0, cand_age} + (BXN_W + 1)'(1);
-
-  assign bxn_base = (bxn_plus_one >= {1'b0, i_cfg.orbit_length}) ? '0 : bxn_plus_one[BXN_W-1:0];
-  assign bxn_base_match = (bxn_base == i_cfg.bxn_offset);
-  assign l1a_inc = l1a_count + L1A_NUM_W'(1);
-  assign l1a_offset_inc = i_cfg.l1a_offset + L1A_NUM_W'(1);
-  assign cand_due = cand_valid && (cand_age_plus_one == {1'b0, i_cfg.orbit_length});
-  assign cand_keep = cand_valid && (cand_age_plus_one < {1'b0, i_cfg.orbit_length});
-
   // bx m, evaluated in phase 3 of bx m+1
+  // The record takes these values from the output votes, and each copy of the counters takes them
+  // from its own vote, so that a transient in this logic reaches one copy at most.
+  typedef struct packed {
+    logic [BXN_W-1:0]     bxn;
+    logic [L1A_NUM_W-1:0] l1a_count;
+    logic [CAND_W-1:0]    cand;
+    logic                 bx0_mismatch;
+  } bx_next_t;
+
+  // the strobe widths of the configuration are not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bx_next_t bx_next(
+      input logic [BXN_W-1:0] bxn_q, input logic [L1A_NUM_W-1:0] l1a_count_q,
+      input logic [CAND_W-1:0] cand_q, input logic [NUM_STROBES-1:0] strobes, input fast_cfg_t cfg);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [BXN_W:0] bxn_plus_one;
+    logic [BXN_W:0] cand_age_plus_one;
+    logic [BXN_W-1:0] bxn_base;
+    logic cand_valid;
+    logic cand_due;
+    logic cand_keep;
+    logic bx0_seen;
+    logic bc_reset_seen;
+    logic l1a_seen;
+    logic resync_seen;
+    logic bx0_match;
+    logic bx0_wrong;
+    logic realign;
+    bx_next_t next;
+
+    bx0_seen = strobes[STROBE_BX0];
+    bc_reset_seen = strobes[STROBE_BC_RESET];
+    l1a_seen = strobes[STROBE_L1A];
+    resync_seen = strobes[STROBE_RESYNC];
+
+    bxn_plus_one = {1'b0, bxn_q} + (BXN_W + 1)'(1);
+    cand_valid = cand_q[BXN_W];
+    cand_age_plus_one = {1'b0, cand_q[BXN_W-1:0]} + (BXN_W + 1)'(1);
+    bxn_base = (bxn_plus_one >= {1'b0, cfg.orbit_length}) ? '0 : bxn_plus_one[BXN_W-1:0];
+    cand_due = cand_valid && (cand_age_plus_one == {1'b0, cfg.orbit_length});
+    cand_keep = cand_valid && (cand_age_plus_one < {1'b0, cfg.orbit_length});
+
+    // a bc reset in the same bx is applied before the check
+    bx0_match = bx0_seen && (bc_reset_seen || (bxn_base == cfg.bxn_offset));
+    bx0_wrong = bx0_seen && !bx0_match;
+
+    // resync clears the candidate before this bx0 is looked at
+    realign = cfg.auto_resync && bx0_wrong && cand_due && !resync_seen;
+
+    next.bxn = (bc_reset_seen || realign) ? cfg.bxn_offset : bxn_base;
+    next.bx0_mismatch = bx0_wrong;
+
+    // resync acts before an l1a of the same bx
+    if (resync_seen) begin
+      next.l1a_count = l1a_seen ? cfg.l1a_offset + L1A_NUM_W'(1) : cfg.l1a_offset;
+    end else begin
+      next.l1a_count = l1a_seen ? l1a_count_q + L1A_NUM_W'(1) : l1a_count_q;
+    end
+
+    next.cand = '0;
+    if (!cfg.auto_resync || realign || bx0_match || bc_reset_seen || resync_seen) begin
+      next.cand = '0;
+    end else if (bx0_wrong) begin
+      next.cand = {1'b1, BXN_W'(0)};
+    end else if (cand_keep) begin
+      next.cand = {1'b1, cand_age_plus_one[BXN_W-1:0]};
+    end
+    return next;
+  endfunction
+
   logic bx0;
   logic bc_reset;
   logic l1a;
   logic resync;
-  logic bx0_match;
+  // the counters' own next values are taken from the copies below
+  /* verilator lint_off UNUSEDSIGNAL */
+  bx_next_t bx_voted_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic bx0_mismatch;
-  logic realign;
   logic [BXN_W-1:0] bxn_now;
   logic [L1A_NUM_W-1:0] l1a_number;
-  logic [L1A_NUM_W-1:0] l1a_count_nxt;
-  logic [CAND_W-1:0] cand_nxt;
   logic bx0_error_flag_r;
   logic bx0_error_flag_nxt;
 
@@ -168,48 +243,35 @@ module lia_fast
   assign l1a = seen[STROBE_L1A];
   assign resync = seen[STROBE_RESYNC];
 
-  // a bc reset in the same bx is applied before the check
-  assign bx0_match = bx0 && (bc_reset || bxn_base_match);
-  assign bx0_mismatch = bx0 && !bx0_match;
-
-  // resync clears the candidate before this bx0 is looked at
-  assign realign = i_cfg.auto_resync && bx0_mismatch && cand_due && !resync;
-
-  assign bxn_now = (bc_reset || realign) ? i_cfg.bxn_offset : bxn_base;
-
-  // resync acts before an l1a of the same bx
+  assign bx_voted_next = bx_next(bxn, l1a_count, cand, seen, i_cfg);
+  assign bx0_mismatch = bx_voted_next.bx0_mismatch;
+  assign bxn_now = bx_voted_next.bxn;
   assign l1a_number = resync ? i_cfg.l1a_offset : l1a_count;
-  always_comb begin
-    if (resync) begin
-      l1a_count_nxt = l1a ? l1a_offset_inc : i_cfg.l1a_offset;
-    end else begin
-      l1a_count_nxt = l1a ? l1a_inc : l1a_count;
-    end
-  end
-
-  always_comb begin
-    cand_nxt = '0;
-    if (!i_cfg.auto_resync || realign || bx0_match || bc_reset || resync) begin
-      cand_nxt = '0;
-    end else if (bx0_mismatch) begin
-      cand_nxt = {1'b1, BXN_W'(0)};
-    end else if (cand_keep) begin
-      cand_nxt = {1'b1, cand_age_plus_one[BXN_W-1:0]};
-    end
-  end
-
   assign bx0_error_flag_nxt = (bx0_error_flag_r && !resync) || bx0_mismatch;
 
   // triplicated counters, loaded once per bx
+  for (genvar k = 0; k < 3; k++) begin : g_bx_copy
+    // the mismatch flag is taken from the output votes above
+    /* verilator lint_off UNUSEDSIGNAL */
+    bx_next_t copy_next;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign copy_next = bx_next(bxn_vote[k], l1a_count_vote[k], cand_vote[k], seen, i_cfg);
+    assign bxn_d[k] = copy_next.bxn;
+    assign l1a_count_d[k] = copy_next.l1a_count;
+    assign cand_d[k] = copy_next.cand;
+  end
+
   lia_tmr_reg #(
       .WIDTH(BXN_W),
       .RESET_VALUE('1)
   ) u_bxn (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(date_now),
-      .i_d(bxn_now),
+      .i_load(date_now_copies),
+      .i_d(bxn_d),
       .o_q(bxn),
+      .o_vote(bxn_vote),
       .o_mismatch()
   );
 
@@ -219,9 +281,10 @@ module lia_fast
   ) u_l1a_count (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(date_now),
-      .i_d(l1a_count_nxt),
+      .i_load(date_now_copies),
+      .i_d(l1a_count_d),
       .o_q(l1a_count),
+      .o_vote(l1a_count_vote),
       .o_mismatch()
   );
 
@@ -231,14 +294,12 @@ module lia_fast
   ) u_cand (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(date_now),
-      .i_d(cand_nxt),
+      .i_load(date_now_copies),
+      .i_d(cand_d),
       .o_q(cand),
+      .o_vote(cand_vote),
       .o_mismatch()
   );
-
-  assign cand_valid = cand[BXN_W];
-  assign cand_age   = cand[BXN_W-1:0];
 
   // record of bx m, out from phase 4 of bx m+1
   bx_rec_t bx_rec_r;
@@ -300,26 +361,21 @@ module lia_fast
   end
 
 `ifndef SYNTHESIS
-  // checks of the previous cycle need reset high in both cycles, because the values sampled at
-  // the first edge with reset high still predate the reset
-  logic live_r;
-  logic live;
-
-  assign live = i_rst_n && live_r;
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
 
   always_ff @(posedge i_clk) begin
-    live_r <= i_rst_n;
+    live_r <= {live_r[0], i_rst_n};
   end
 
   a_phase_wraps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase == PHASE_W'(PHASES - 1)) |=> (phase == '0));
 
-  // the sampled reset keeps the check off the cycle in which reset is released
   a_phase_steps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && (phase != PHASE_W'(PHASES - 1))
-      |=> (phase == $past(
-      phase
-  ) + PHASE_W'(1)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      phase != PHASE_W'(PHASES - 1) |=> phase == $past(phase) + PHASE_W'(1));
 
   a_bx_free_at_phase0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (bx_free != $past(
@@ -327,9 +383,8 @@ module lia_fast
   )) |-> (phase == '0));
 
   a_record_in_phase4 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live && (o_bx_rec != $past(
-      o_bx_rec
-  )) |-> (phase == PHASE_W'(4)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      o_bx_rec != $past(o_bx_rec) |-> phase == PHASE_W'(4));
 
   a_bx_strobe_in_phase0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bx_strobe == (phase == '0));

@@ -93,16 +93,24 @@ module lia_input_automask
     end
   end
 
-  // sticky mask bits
+  // sticky mask bits, each copy kept from its own vote
+  logic [2:0][NUM_CHANNELS-1:0] automask_vote;
+  logic [2:0][NUM_CHANNELS-1:0] automask_d;
+
+  for (genvar k = 0; k < 3; k++) begin : g_copy
+    assign automask_d[k] = (automask_vote[k] & ~i_clear) | set;
+  end
+
   lia_tmr_reg #(
       .WIDTH(NUM_CHANNELS),
       .RESET_VALUE('0)
   ) u_automask (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(1'b1),
-      .i_d((automask & ~i_clear) | set),
+      .i_load('1),
+      .i_d(automask_d),
       .o_q(automask),
+      .o_vote(automask_vote),
       // corrections of status bits are not configuration upsets
       /* verilator lint_off PINCONNECTEMPTY */
       .o_mismatch()
@@ -165,15 +173,17 @@ module lia_input_automask
   assign o_newly_masked = total_count_r;
 
 `ifndef SYNTHESIS
-  // the previous cycle must be out of reset too, or a one-cycle reset reads as a clear
-  logic live_r;
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
 
   always_ff @(posedge i_clk) begin
-    live_r <= i_rst_n;
+    live_r <= {live_r[0], i_rst_n};
   end
 
   a_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r |-> (($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1) (($past(
       automask
   ) & ~automask & ~$past(
       i_clear

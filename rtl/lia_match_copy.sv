@@ -57,16 +57,20 @@ module lia_match_copy
 
   engine_t engine_nxt;
   engine_t engine_q;
-  logic engine_load;
+  engine_t [2:0] engine_vote;
+  logic [2:0] engine_load;
 
-  logic [LEFT_W-1:0] left_nxt;
   logic [LEFT_W-1:0] left_q;
+  logic [2:0][LEFT_W-1:0] left_vote;
+  logic [2:0][LEFT_W-1:0] left_d;
   logic window_open;
   logic decide;
   logic copy_nxt;
 
-  logic [BIN_W:0] write_ptr_nxt;
   logic [BIN_W:0] write_ptr_q;
+  logic [2:0][BIN_W:0] write_ptr_vote;
+  logic [2:0][BIN_W:0] write_ptr_d;
+  logic [2:0] write_ptr_load;
 
   logic [REACH_W-1:0] reach;
   logic [AGE_W-1:0] age_r;
@@ -96,9 +100,36 @@ module lia_match_copy
     end
   end
 
-  // settings reload only between windows
+  // copy decision
+  // A new window always ends after every open one because all open windows share its length, so the
+  // bins left to copy are simply the new window minus the bin copied now.
   assign window_open = (left_q != '0);
-  assign engine_load = (i_phase == LOAD_PHASE) && !window_open;
+  assign decide = (i_phase == DECIDE_PHASE);
+  assign copy_nxt = i_notice_data || window_open;
+
+  // each copy of the engine state steps from its own vote
+  for (genvar k = 0; k < 3; k++) begin : g_copy
+    logic copy_window_open;
+
+    assign copy_window_open = (left_vote[k] != '0);
+
+    // settings reload only between windows
+    assign engine_load[k]   = (i_phase == LOAD_PHASE) && !copy_window_open;
+
+    always_comb begin
+      if (i_notice_data) begin
+        left_d[k] = LEFT_W'(engine_vote[k].window - WINDOW_W'(1'b1));
+      end else if (copy_window_open) begin
+        left_d[k] = left_vote[k] - LEFT_W'(1'b1);
+      end else begin
+        left_d[k] = '0;
+      end
+    end
+
+    // bin slot pointer, one lap bit above the slot
+    assign write_ptr_load[k] = decide && (i_notice_data || copy_window_open);
+    assign write_ptr_d[k] = write_ptr_vote[k] + (BIN_W + 1)'(1'b1);
+  end
 
   lia_tmr_reg #(
       .WIDTH($bits(engine_t)),
@@ -107,26 +138,11 @@ module lia_match_copy
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(engine_load),
-      .i_d(engine_nxt),
+      .i_d({3{engine_nxt}}),
       .o_q(engine_q),
+      .o_vote(engine_vote),
       .o_mismatch(engine_upset)
   );
-
-  // copy decision
-  // A new window always ends after every open one because all open windows share its length, so the
-  // bins left to copy are simply the new window minus the bin copied now.
-  assign decide   = (i_phase == DECIDE_PHASE);
-  assign copy_nxt = i_notice_data || window_open;
-
-  always_comb begin
-    if (i_notice_data) begin
-      left_nxt = LEFT_W'(engine_q.window - WINDOW_W'(1'b1));
-    end else if (window_open) begin
-      left_nxt = left_q - LEFT_W'(1'b1);
-    end else begin
-      left_nxt = '0;
-    end
-  end
 
   lia_tmr_reg #(
       .WIDTH(LEFT_W),
@@ -134,14 +150,12 @@ module lia_match_copy
   ) u_left (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(decide),
-      .i_d(left_nxt),
+      .i_load({3{decide}}),
+      .i_d(left_d),
       .o_q(left_q),
+      .o_vote(left_vote),
       .o_mismatch(left_upset)
   );
-
-  // bin slot pointer, one lap bit above the slot
-  assign write_ptr_nxt = write_ptr_q + (BIN_W + 1)'(1'b1);
 
   lia_tmr_reg #(
       .WIDTH(BIN_W + 1),
@@ -149,9 +163,10 @@ module lia_match_copy
   ) u_write_ptr (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(decide && copy_nxt),
-      .i_d(write_ptr_nxt),
+      .i_load(write_ptr_load),
+      .i_d(write_ptr_d),
       .o_q(write_ptr_q),
+      .o_vote(write_ptr_vote),
       .o_mismatch(write_ptr_upset)
   );
 

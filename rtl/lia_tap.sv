@@ -12,7 +12,7 @@ module lia_tap
     output logic        o_tdo,
     output logic        o_tdo_en,
     // register bus
-    output logic        o_wr_req,
+    output logic [ 2:0] o_wr_req,
     output logic [15:0] o_wr_addr,
     output logic [31:0] o_wr_data,
     output logic        o_rd_req,
@@ -65,6 +65,7 @@ module lia_tap
   logic tdo_r;
   logic tdo_en_r;
   logic wr_req;
+  logic [2:0] wr_req_copies;
   logic wr_req_nxt;
   logic [15:0] wr_addr_r;
   logic [31:0] wr_data_r;
@@ -77,6 +78,7 @@ module lia_tap
   logic sel_increment;
   int dr_length;
   logic dr_commit;
+  logic dr_update;
   logic ir_commit;
 
   // pins
@@ -150,6 +152,7 @@ module lia_tap
 
   assign dr_commit = (int'(shift_count_r) >= dr_length);
   assign ir_commit = (int'(shift_count_r) >= TAP_IR_LENGTH);
+  assign dr_update = fall && (state_r == UPDATE_DR) && dr_commit;
 
   // data register shift, new bit enters at the top of the selected length
   always_comb begin
@@ -224,7 +227,7 @@ module lia_tap
       if (rise && state_r == CAPTURE_DR && sel_read && sel_increment) begin
         address_r <= address_r + 16'd1;
       end
-      if (fall && state_r == UPDATE_DR && dr_commit) begin
+      if (dr_update) begin
         if (sel_address) begin
           address_r <= dr_shift_r[TAP_ADDRESS_LENGTH-1:0];
         end
@@ -239,8 +242,9 @@ module lia_tap
     end
   end
 
-  // write request triplicated, because one upset of it would replay the last write
-  assign wr_req_nxt = fall && (state_r == UPDATE_DR) && dr_commit && sel_write;
+  // write request triplicated, because one upset of it would replay the last write, and each copy
+  // goes on to its own copy of the pending flag
+  assign wr_req_nxt = dr_update && sel_write;
 
   /* verilator lint_off PINCONNECTEMPTY */
   lia_tmr_reg #(
@@ -249,9 +253,10 @@ module lia_tap
   ) u_wr_req (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(1'b1),
-      .i_d(wr_req_nxt),
+      .i_load('1),
+      .i_d({3{wr_req_nxt}}),
       .o_q(wr_req),
+      .o_vote(wr_req_copies),
       .o_mismatch()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -290,7 +295,7 @@ module lia_tap
 
   assign o_tdo = tdo_r;
   assign o_tdo_en = tdo_en_r;
-  assign o_wr_req = wr_req;
+  assign o_wr_req = wr_req_copies;
   assign o_wr_addr = wr_addr_r;
   assign o_wr_data = wr_data_r;
   assign o_rd_req = rd_req_r;

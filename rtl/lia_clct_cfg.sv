@@ -43,6 +43,7 @@ module lia_clct_cfg
   logic [31:0] rd_data;
 
   logic apply;
+  logic [2:0] apply_copies;
   logic [15:0] apply_addr;
   logic [31:0] apply_data;
 
@@ -67,6 +68,7 @@ module lia_clct_cfg
       .o_tdo(o_tdo),
       .o_tdo_en(o_tdo_en),
       .o_apply(apply),
+      .o_apply_copies(apply_copies),
       .o_apply_addr(apply_addr),
       .o_apply_data(apply_data),
       .o_rd_req(rd_req),
@@ -80,7 +82,7 @@ module lia_clct_cfg
   ) u_regs (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_apply(apply),
+      .i_apply(apply_copies),
       .i_addr(apply_addr),
       .i_data(apply_data),
       .i_clear_upset(clear_upset_r),

@@ -51,11 +51,8 @@ module lia_clct_cfg_counters
   logic bx0_error_r;
   logic upset_r;
   logic [NEWLY_MASKED_W-1:0] newly_masked_r;
-  // the l1a and test pulse bits are registered with the others and never counted
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_STROBES-1:0] glitch_r;
   logic [NUM_STROBES-1:0] too_wide_r;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_CFEBS-1:0][TRIADS_INC_W-1:0] triads_r;
   logic [NUM_CFEBS-1:0][PHASES-1:0] transitions_r;
 
@@ -128,32 +125,16 @@ module lia_clct_cfg_counters
   end
 
   // strobe counters, the l1a and test pulse indices read zero
-  for (genvar i = 0; i < NUM_STROBES; i++) begin : g_strobe
-    if (i == STROBE_BX0 || i == STROBE_BC_RESET || i == STROBE_RESYNC) begin : g_counted
-      lia_cfg_counter #(
-          .INC_W(1)
-      ) u_glitch (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_clear(clear[GLITCH+i]),
-          .i_inc  (glitch_r[i]),
-          .o_count(o_counts[GLITCH+i])
-      );
-
-      lia_cfg_counter #(
-          .INC_W(1)
-      ) u_too_wide (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_clear(clear[TOO_WIDE+i]),
-          .i_inc  (too_wide_r[i]),
-          .o_count(o_counts[TOO_WIDE+i])
-      );
-    end else begin : g_unused
-      assign o_counts[GLITCH+i]   = '0;
-      assign o_counts[TOO_WIDE+i] = '0;
-    end
-  end
+  lia_cfg_strobe_counters u_strobes (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_glitch_clear(clear[GLITCH+:NUM_STROBES]),
+      .i_too_wide_clear(clear[TOO_WIDE+:NUM_STROBES]),
+      .i_glitch(glitch_r),
+      .i_too_wide(too_wide_r),
+      .o_glitch_counts(o_counts[GLITCH+:NUM_STROBES]),
+      .o_too_wide_counts(o_counts[TOO_WIDE+:NUM_STROBES])
+  );
 
   for (genvar offset = GLITCH + NUM_STROBES; offset < TOO_WIDE; offset++) begin : g_gap_strobe
     assign o_counts[offset] = '0;

@@ -1,5 +1,6 @@
 module lia_clct_cfg_read
   import lia_common_pkg::*;
+  import lia_cfg_fast_pkg::*;
   import lia_clct_pkg::*;
   import lia_clct_reg_pkg::*;
 #(
@@ -37,31 +38,27 @@ module lia_clct_cfg_read
     AREA_COUNTER  = 3'd5
   } area_e;
 
-  // l1a_offset has no register in the cathode block
-  /* verilator lint_off UNUSEDSIGNAL */
-  fast_cfg_t fast;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // candidate words, one per area, the two mask areas share one
+  localparam int WORD_CONTROL = 0;
+  localparam int WORD_PATTERN = 1;
+  localparam int WORD_MASK = 2;
+  localparam int WORD_COUNTER = 3;
+  localparam int NUM_WORDS = 4;
+  localparam int WORD_INDEX_W = 2;
 
   area_e area;
-  area_e area_r;
-  logic valid_r;
   logic [TAP_DATA_LENGTH-1:0] control_word;
   logic [TAP_DATA_LENGTH-1:0] pattern_word;
   logic [TAP_DATA_LENGTH-1:0] mask_word;
-  logic [TAP_DATA_LENGTH-1:0] control_word_r;
-  logic [TAP_DATA_LENGTH-1:0] pattern_word_r;
-  logic [TAP_DATA_LENGTH-1:0] mask_word_r;
-  logic [TAP_DATA_LENGTH-1:0] count_word_r;
-  logic out_valid_r;
-  logic [TAP_DATA_LENGTH-1:0] out_data_r;
+  logic [NUM_WORDS-1:0][TAP_DATA_LENGTH-1:0] words;
+  logic [WORD_INDEX_W-1:0] word_index;
   logic [MASK_WORDS*TAP_DATA_LENGTH-1:0] hot_mask_words;
   logic [MASK_WORDS*TAP_DATA_LENGTH-1:0] automask_words;
   logic [PATTERN_INDEX_W-1:0] pattern_index;
   logic [ARRAY_SHIFT-1:0] array_index;
 
-  assign fast = i_cfg.fast;
   assign pattern_index = i_rd_addr[PATTERN_INDEX_W-1:0];
-  assign array_index = i_rd_addr[ARRAY_SHIFT-1:0];
+  assign array_index   = i_rd_addr[ARRAY_SHIFT-1:0];
 
   // mask words, bits above the last line read zero
   always_comb begin
@@ -143,24 +140,8 @@ module lia_clct_cfg_read
             LIA_CLCT_TRIG_CTRL_GHOST_DISTANCE_BITS
         ] = i_cfg.ghost_distance;
       end
-      LIA_CLCT_REG_FAST_CTRL: begin
-        control_word[
-            LIA_CLCT_FAST_CTRL_STROBE_MIN_WIDTH_SHIFT
-            +:
-            LIA_CLCT_FAST_CTRL_STROBE_MIN_WIDTH_BITS
-        ] = fast.strobe_min_width;
-        control_word[
-            LIA_CLCT_FAST_CTRL_STROBE_MAX_WIDTH_SHIFT
-            +:
-            LIA_CLCT_FAST_CTRL_STROBE_MAX_WIDTH_BITS
-        ] = fast.strobe_max_width;
-        control_word[LIA_CLCT_FAST_CTRL_AUTO_RESYNC_SHIFT] = fast.auto_resync;
-      end
-      LIA_CLCT_REG_ORBIT: begin
-        control_word[LIA_CLCT_ORBIT_LENGTH_SHIFT+:LIA_CLCT_ORBIT_LENGTH_BITS] = fast.orbit_length;
-        control_word[LIA_CLCT_ORBIT_BXN_OFFSET_SHIFT+:LIA_CLCT_ORBIT_BXN_OFFSET_BITS] =
-            fast.bxn_offset;
-      end
+      LIA_CLCT_REG_FAST_CTRL: control_word = cfg_fast_ctrl_word(i_cfg.fast);
+      LIA_CLCT_REG_ORBIT: control_word = cfg_orbit_word(i_cfg.fast);
       default: control_word = '0;
     endcase
     for (int f = 0; f < NUM_CFEBS; f++) begin
@@ -208,58 +189,32 @@ module lia_clct_cfg_read
     end
   end
 
-  // stage 1
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= 1'b0;
-      area_r <= AREA_NONE;
-      control_word_r <= '0;
-      pattern_word_r <= '0;
-      mask_word_r <= '0;
-      count_word_r <= '0;
-    end else begin
-      valid_r <= i_rd_req;
-      if (i_rd_req) begin
-        area_r <= area;
-        control_word_r <= control_word;
-        pattern_word_r <= pattern_word;
-        mask_word_r <= mask_word;
-        count_word_r <= i_counts[i_rd_addr[COUNT_SHIFT-1:0]];
-      end
-    end
+  // candidate word of the addressed area
+  always_comb begin
+    words = '0;
+    words[WORD_CONTROL] = control_word;
+    words[WORD_PATTERN] = pattern_word;
+    words[WORD_MASK] = mask_word;
+    words[WORD_COUNTER] = i_counts[i_rd_addr[COUNT_SHIFT-1:0]];
+    case (area)
+      AREA_PATTERN: word_index = WORD_INDEX_W'(WORD_PATTERN);
+      AREA_HOT_MASK, AREA_AUTOMASK: word_index = WORD_INDEX_W'(WORD_MASK);
+      AREA_COUNTER: word_index = WORD_INDEX_W'(WORD_COUNTER);
+      default: word_index = WORD_INDEX_W'(WORD_CONTROL);
+    endcase
   end
 
-  // stage 2
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-      out_data_r  <= '0;
-    end else begin
-      out_valid_r <= valid_r;
-      if (valid_r) begin
-        case (area_r)
-          AREA_CONTROL: out_data_r <= control_word_r;
-          AREA_PATTERN: out_data_r <= pattern_word_r;
-          AREA_HOT_MASK, AREA_AUTOMASK: out_data_r <= mask_word_r;
-          AREA_COUNTER: out_data_r <= count_word_r;
-          default: out_data_r <= '0;
-        endcase
-      end
-    end
-  end
-
-  assign o_rd_valid = out_valid_r;
-  assign o_rd_data  = out_data_r;
-
-`ifndef SYNTHESIS
-  a_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_req |=> !i_rd_req);
-
-  a_area_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(area_r));
-
-  a_valid_two_cycles_after_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_req |-> ##2 o_rd_valid);
-`endif
+  lia_cfg_read_stages #(
+      .NUM_WORDS(NUM_WORDS)
+  ) u_stages (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_req(i_rd_req),
+      .i_hit(area != AREA_NONE),
+      .i_index(word_index),
+      .i_words(words),
+      .o_rd_valid(o_rd_valid),
+      .o_rd_data(o_rd_data)
+  );
 
 endmodule

@@ -9,7 +9,7 @@ module lia_clct_cfg_regs
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
-    input  logic                               i_apply,
+    input  logic      [                   2:0] i_apply,
     input  logic      [TAP_ADDRESS_LENGTH-1:0] i_addr,
     input  logic      [   TAP_DATA_LENGTH-1:0] i_data,
     input  logic                               i_clear_upset,
@@ -26,9 +26,9 @@ module lia_clct_cfg_regs
   localparam int R_INPUT_CTRL = 1;
   localparam int R_AUTOMASK_CTRL = 2;
   localparam int R_TRIG_CTRL = 3;
-  localparam int R_FAST_CTRL = 4;
-  localparam int R_ORBIT = 5;
-  localparam int R_CFEB_CTRL = 6;
+  localparam int R_FAST = 4;
+  localparam int NUM_FAST_REGS = 2;
+  localparam int R_CFEB_CTRL = R_FAST + NUM_FAST_REGS;
   localparam int R_PATTERN = R_CFEB_CTRL + NUM_CFEBS;
   localparam int R_HOT_MASK = R_PATTERN + NUM_PATTERNS * NUM_LAYERS;
   localparam int NUM_REGS = R_HOT_MASK + MASK_WORDS;
@@ -46,17 +46,9 @@ module lia_clct_cfg_regs
       pretrig_min_pattern: CLCT_CFG_DEFAULT.pretrig_min_pattern,
       pretrig_threshold: CLCT_CFG_DEFAULT.pretrig_threshold
   };
-  localparam fast_ctrl_t FAST_CTRL_RESET = '{
-      auto_resync: CLCT_CFG_DEFAULT.fast.auto_resync,
-      max_width: CLCT_CFG_DEFAULT.fast.strobe_max_width,
-      min_width: CLCT_CFG_DEFAULT.fast.strobe_min_width
-  };
-  localparam orbit_t ORBIT_RESET = '{
-      bxn_offset: CLCT_CFG_DEFAULT.fast.bxn_offset,
-      length: CLCT_CFG_DEFAULT.fast.orbit_length
-  };
 
-  logic [NUM_REGS-1:0] load;
+  logic [NUM_REGS-1:0] select;
+  logic [NUM_REGS-1:0][2:0] load;
   logic [NUM_REGS-1:0] mismatch;
 
   logic [LIA_CLCT_INPUT_CTRL_PERSISTENCE_BITS-1:0] persistence_q;
@@ -64,33 +56,30 @@ module lia_clct_cfg_regs
   automask_ctrl_t automask_ctrl_q;
   trig_ctrl_t trig_ctrl_d;
   trig_ctrl_t trig_ctrl_q;
-  fast_ctrl_t fast_ctrl_d;
-  fast_ctrl_t fast_ctrl_q;
-  orbit_t orbit_d;
-  orbit_t orbit_q;
+  logic [NUM_FAST_REGS-1:0] fast_select;
+  fast_cfg_t fast;
   cfeb_cfg_t cfeb_ctrl_d;
   pattern_t [NUM_PATTERNS-1:0] patterns_q;
 
   // write decode
   always_comb begin
-    load = '0;
-    load[R_SCRATCH] = i_apply && (i_addr == LIA_CLCT_REG_SCRATCH);
-    load[R_INPUT_CTRL] = i_apply && (i_addr == LIA_CLCT_REG_INPUT_CTRL);
-    load[R_AUTOMASK_CTRL] = i_apply && (i_addr == LIA_CLCT_REG_AUTOMASK_CTRL);
-    load[R_TRIG_CTRL] = i_apply && (i_addr == LIA_CLCT_REG_TRIG_CTRL);
-    load[R_FAST_CTRL] = i_apply && (i_addr == LIA_CLCT_REG_FAST_CTRL);
-    load[R_ORBIT] = i_apply && (i_addr == LIA_CLCT_REG_ORBIT);
+    select = '0;
+    select[R_SCRATCH] = (i_addr == LIA_CLCT_REG_SCRATCH);
+    select[R_INPUT_CTRL] = (i_addr == LIA_CLCT_REG_INPUT_CTRL);
+    select[R_AUTOMASK_CTRL] = (i_addr == LIA_CLCT_REG_AUTOMASK_CTRL);
+    select[R_TRIG_CTRL] = (i_addr == LIA_CLCT_REG_TRIG_CTRL);
+    select[R_FAST+:NUM_FAST_REGS] = fast_select;
     for (int f = 0; f < NUM_CFEBS; f++) begin
-      load[R_CFEB_CTRL+f] = i_apply && (int'(i_addr) == int'(LIA_CLCT_REG_CFEB_CTRL) + f);
+      select[R_CFEB_CTRL+f] = (int'(i_addr) == int'(LIA_CLCT_REG_CFEB_CTRL) + f);
     end
     for (int n = 0; n < NUM_PATTERNS; n++) begin
       for (int l = 0; l < NUM_LAYERS; l++) begin
-        load[R_PATTERN+n*NUM_LAYERS+l] = i_apply && (int'(i_addr) ==
+        select[R_PATTERN+n*NUM_LAYERS+l] = (int'(i_addr) ==
             int'(LIA_CLCT_REG_PATTERN) + LIA_CLCT_PATTERN_STRIDE * n + l);
       end
     end
     for (int w = 0; w < MASK_WORDS; w++) begin
-      load[R_HOT_MASK+w] = i_apply && (int'(i_addr) == int'(LIA_CLCT_REG_HOT_MASK) + w);
+      select[R_HOT_MASK+w] = (int'(i_addr) == int'(LIA_CLCT_REG_HOT_MASK) + w);
     end
   end
 
@@ -144,25 +133,6 @@ module lia_clct_cfg_regs
         LIA_CLCT_TRIG_CTRL_PRETRIG_THRESHOLD_BITS
         ]
     };
-    fast_ctrl_d = '{
-        auto_resync: i_data[LIA_CLCT_FAST_CTRL_AUTO_RESYNC_SHIFT],
-        max_width:
-        i_data[
-        LIA_CLCT_FAST_CTRL_STROBE_MAX_WIDTH_SHIFT
-        +:
-        LIA_CLCT_FAST_CTRL_STROBE_MAX_WIDTH_BITS
-        ],
-        min_width:
-        i_data[
-        LIA_CLCT_FAST_CTRL_STROBE_MIN_WIDTH_SHIFT
-        +:
-        LIA_CLCT_FAST_CTRL_STROBE_MIN_WIDTH_BITS
-        ]
-    };
-    orbit_d = '{
-        bxn_offset: i_data[LIA_CLCT_ORBIT_BXN_OFFSET_SHIFT+:LIA_CLCT_ORBIT_BXN_OFFSET_BITS],
-        length: i_data[LIA_CLCT_ORBIT_LENGTH_SHIFT+:LIA_CLCT_ORBIT_LENGTH_BITS]
-    };
     cfeb_ctrl_d = '{
         enable: i_data[LIA_CLCT_CFEB_CTRL_ENABLE_SHIFT],
         bx_delay: i_data[LIA_CLCT_CFEB_CTRL_BX_DELAY_SHIFT+:LIA_CLCT_CFEB_CTRL_BX_DELAY_BITS],
@@ -176,6 +146,7 @@ module lia_clct_cfg_regs
   end
 
   // control registers
+  /* verilator lint_off PINCONNECTEMPTY */
   lia_tmr_reg #(
       .WIDTH(TAP_DATA_LENGTH),
       .RESET_VALUE('0)
@@ -183,8 +154,9 @@ module lia_clct_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_SCRATCH]),
-      .i_d(i_data),
+      .i_d({3{i_data}}),
       .o_q(o_scratch),
+      .o_vote(),
       .o_mismatch(mismatch[R_SCRATCH])
   );
 
@@ -195,8 +167,9 @@ module lia_clct_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_INPUT_CTRL]),
-      .i_d(i_data[LIA_CLCT_INPUT_CTRL_PERSISTENCE_SHIFT+:LIA_CLCT_INPUT_CTRL_PERSISTENCE_BITS]),
+      .i_d({3{i_data[LIA_CLCT_INPUT_CTRL_PERSISTENCE_SHIFT+:LIA_CLCT_INPUT_CTRL_PERSISTENCE_BITS]}}),
       .o_q(persistence_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_INPUT_CTRL])
   );
 
@@ -207,8 +180,9 @@ module lia_clct_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_AUTOMASK_CTRL]),
-      .i_d(automask_ctrl_d),
+      .i_d({3{automask_ctrl_d}}),
       .o_q(automask_ctrl_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_AUTOMASK_CTRL])
   );
 
@@ -219,34 +193,12 @@ module lia_clct_cfg_regs
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load(load[R_TRIG_CTRL]),
-      .i_d(trig_ctrl_d),
+      .i_d({3{trig_ctrl_d}}),
       .o_q(trig_ctrl_q),
+      .o_vote(),
       .o_mismatch(mismatch[R_TRIG_CTRL])
   );
 
-  lia_tmr_reg #(
-      .WIDTH($bits(fast_ctrl_t)),
-      .RESET_VALUE(FAST_CTRL_RESET)
-  ) u_fast_ctrl (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_load(load[R_FAST_CTRL]),
-      .i_d(fast_ctrl_d),
-      .o_q(fast_ctrl_q),
-      .o_mismatch(mismatch[R_FAST_CTRL])
-  );
-
-  lia_tmr_reg #(
-      .WIDTH($bits(orbit_t)),
-      .RESET_VALUE(ORBIT_RESET)
-  ) u_orbit (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_load(load[R_ORBIT]),
-      .i_d(orbit_d),
-      .o_q(orbit_q),
-      .o_mismatch(mismatch[R_ORBIT])
-  );
 
   // cfeb timing and enable
   for (genvar f = 0; f < NUM_CFEBS; f++) begin : g_cfeb
@@ -257,8 +209,9 @@ module lia_clct_cfg_regs
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_load(load[R_CFEB_CTRL+f]),
-        .i_d(cfeb_ctrl_d),
+        .i_d({3{cfeb_ctrl_d}}),
         .o_q(o_cfeb_cfg[f]),
+        .o_vote(),
         .o_mismatch(mismatch[R_CFEB_CTRL+f])
     );
   end
@@ -273,8 +226,9 @@ module lia_clct_cfg_regs
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
           .i_load(load[R_PATTERN+n*NUM_LAYERS+l]),
-          .i_d(i_data[LIA_CLCT_PATTERN_MASK_SHIFT+:LIA_CLCT_PATTERN_MASK_BITS]),
+          .i_d({3{i_data[LIA_CLCT_PATTERN_MASK_SHIFT+:LIA_CLCT_PATTERN_MASK_BITS]}}),
           .o_q(patterns_q[n][l]),
+          .o_vote(),
           .o_mismatch(mismatch[R_PATTERN+n*NUM_LAYERS+l])
       );
     end
@@ -292,11 +246,30 @@ module lia_clct_cfg_regs
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_load(load[R_HOT_MASK+w]),
-        .i_d(i_data[BITS-1:0]),
+        .i_d({3{i_data[BITS-1:0]}}),
         .o_q(o_hot_mask[FIRST+:BITS]),
+        .o_vote(),
         .o_mismatch(mismatch[R_HOT_MASK+w])
     );
   end
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // fast control registers
+  lia_cfg_fast_regs #(
+      .FAST_CTRL_ADDR(LIA_CLCT_REG_FAST_CTRL),
+      .ORBIT_ADDR(LIA_CLCT_REG_ORBIT),
+      .RESET_VALUE(CLCT_CFG_DEFAULT.fast)
+  ) u_fast (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_addr(i_addr),
+      .i_load(load[R_FAST+:NUM_FAST_REGS]),
+      .i_data(i_data),
+      .o_fast(fast),
+      .o_select(fast_select),
+      .o_mismatch(mismatch[R_FAST+:NUM_FAST_REGS])
+  );
 
   // voted configuration
   always_comb begin
@@ -312,37 +285,21 @@ module lia_clct_cfg_regs
     o_cfg.valid_min_pattern = trig_ctrl_q.valid_min_pattern;
     o_cfg.drift_delay = trig_ctrl_q.drift_delay;
     o_cfg.ghost_distance = trig_ctrl_q.ghost_distance;
-    o_cfg.fast.strobe_min_width = fast_ctrl_q.min_width;
-    o_cfg.fast.strobe_max_width = fast_ctrl_q.max_width;
-    o_cfg.fast.auto_resync = fast_ctrl_q.auto_resync;
-    o_cfg.fast.orbit_length = orbit_q.length;
-    o_cfg.fast.bxn_offset = orbit_q.bxn_offset;
-    o_cfg.fast.l1a_offset = '0;
+    o_cfg.fast = fast;
   end
 
-  lia_cfg_upset #(
+  lia_cfg_write #(
       .NUM_REGS(NUM_REGS)
-  ) u_upset (
+  ) u_write (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(load),
+      .i_apply(i_apply),
+      .i_select(select),
       .i_mismatch(mismatch),
-      .i_clear(i_clear_upset),
+      .i_clear_upset(i_clear_upset),
+      .o_load(load),
       .o_upset(o_upset),
-      .o_flag(o_upset_flag)
+      .o_upset_flag(o_upset_flag)
   );
-
-`ifndef SYNTHESIS
-  a_load_on_apply :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |load |-> i_apply);
-
-  a_one_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(load));
-
-  a_copies_equal_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |load |=> ((mismatch & $past(
-      load
-  )) == '0));
-`endif
 
 endmodule

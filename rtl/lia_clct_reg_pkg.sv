@@ -4,6 +4,7 @@ package lia_clct_reg_pkg;
   /* verilator lint_off UNUSEDPARAM */
 
   import lia_common_pkg::*;
+  import lia_cfg_fast_pkg::*;
   import lia_clct_pkg::*;
 
   function automatic logic [31:0] clct_field_mask(int shift, int bits);
@@ -105,18 +106,16 @@ package lia_clct_reg_pkg;
   localparam int LIA_CLCT_TRIG_CTRL_GHOST_DISTANCE_SHIFT = 20;
   localparam int LIA_CLCT_TRIG_CTRL_GHOST_DISTANCE_BITS = GHOST_DISTANCE_W;
 
-  // FAST_CTRL
-  localparam int LIA_CLCT_FAST_CTRL_STROBE_MIN_WIDTH_SHIFT = 0;
-  localparam int LIA_CLCT_FAST_CTRL_STROBE_MIN_WIDTH_BITS = 4;
-  localparam int LIA_CLCT_FAST_CTRL_STROBE_MAX_WIDTH_SHIFT = 4;
-  localparam int LIA_CLCT_FAST_CTRL_STROBE_MAX_WIDTH_BITS = 4;
-  localparam int LIA_CLCT_FAST_CTRL_AUTO_RESYNC_SHIFT = 8;
-
-  // ORBIT
-  localparam int LIA_CLCT_ORBIT_LENGTH_SHIFT = 0;
-  localparam int LIA_CLCT_ORBIT_LENGTH_BITS = BXN_W;
-  localparam int LIA_CLCT_ORBIT_BXN_OFFSET_SHIFT = 16;
-  localparam int LIA_CLCT_ORBIT_BXN_OFFSET_BITS = BXN_W;
+  // FAST_CTRL and ORBIT, laid out as in the other blocks
+  localparam int LIA_CLCT_FAST_CTRL_STROBE_MIN_WIDTH_SHIFT = CFG_FAST_CTRL_MIN_WIDTH_SHIFT;
+  localparam int LIA_CLCT_FAST_CTRL_STROBE_MIN_WIDTH_BITS = CFG_FAST_CTRL_MIN_WIDTH_BITS;
+  localparam int LIA_CLCT_FAST_CTRL_STROBE_MAX_WIDTH_SHIFT = CFG_FAST_CTRL_MAX_WIDTH_SHIFT;
+  localparam int LIA_CLCT_FAST_CTRL_STROBE_MAX_WIDTH_BITS = CFG_FAST_CTRL_MAX_WIDTH_BITS;
+  localparam int LIA_CLCT_FAST_CTRL_AUTO_RESYNC_SHIFT = CFG_FAST_CTRL_AUTO_RESYNC_SHIFT;
+  localparam int LIA_CLCT_ORBIT_LENGTH_SHIFT = CFG_ORBIT_LENGTH_SHIFT;
+  localparam int LIA_CLCT_ORBIT_LENGTH_BITS = CFG_ORBIT_LENGTH_BITS;
+  localparam int LIA_CLCT_ORBIT_BXN_OFFSET_SHIFT = CFG_ORBIT_BXN_OFFSET_SHIFT;
+  localparam int LIA_CLCT_ORBIT_BXN_OFFSET_BITS = CFG_ORBIT_BXN_OFFSET_BITS;
 
   // CFEB_CTRL
   localparam int LIA_CLCT_CFEB_CTRL_SAMPLE_PHASE_SHIFT = 0;
@@ -144,17 +143,6 @@ package lia_clct_reg_pkg;
     logic [LIA_CLCT_TRIG_CTRL_PRETRIG_MIN_PATTERN_BITS-1:0] pretrig_min_pattern;
     logic [LIA_CLCT_TRIG_CTRL_PRETRIG_THRESHOLD_BITS-1:0]   pretrig_threshold;
   } trig_ctrl_t;
-
-  typedef struct packed {
-    logic                                                auto_resync;
-    logic [LIA_CLCT_FAST_CTRL_STROBE_MAX_WIDTH_BITS-1:0] max_width;
-    logic [LIA_CLCT_FAST_CTRL_STROBE_MIN_WIDTH_BITS-1:0] min_width;
-  } fast_ctrl_t;
-
-  typedef struct packed {
-    logic [LIA_CLCT_ORBIT_BXN_OFFSET_BITS-1:0] bxn_offset;
-    logic [LIA_CLCT_ORBIT_LENGTH_BITS-1:0]     length;
-  } orbit_t;
 
   // field masks in place
   localparam logic [31:0] LIA_CLCT_ID_REVISION_MASK = clct_field_mask(

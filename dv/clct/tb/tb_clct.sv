@@ -213,8 +213,8 @@ lia_clct_tb_frontend front;
   `LIA_CLCT_TB_UPSET_TARGET(UPSET_INPUT_CTRL, dut.u_cfg.u_regs.u_input_ctrl)
   `LIA_CLCT_TB_UPSET_TARGET(UPSET_AUTOMASK_CTRL, dut.u_cfg.u_regs.u_automask_ctrl)
   `LIA_CLCT_TB_UPSET_TARGET(UPSET_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl)
-  `LIA_CLCT_TB_UPSET_TARGET(UPSET_FAST_CTRL, dut.u_cfg.u_regs.u_fast_ctrl)
-  `LIA_CLCT_TB_UPSET_TARGET(UPSET_ORBIT, dut.u_cfg.u_regs.u_orbit)
+  `LIA_CLCT_TB_UPSET_TARGET(UPSET_FAST_CTRL, dut.u_cfg.u_regs.u_fast.u_fast_ctrl)
+  `LIA_CLCT_TB_UPSET_TARGET(UPSET_ORBIT, dut.u_cfg.u_regs.u_fast.u_orbit)
 
   for (genvar f = 0; f < NUM_CFEBS; f++) begin : g_upset_cfeb
     `LIA_CLCT_TB_UPSET_TARGET(UPSET_CFEB_CTRL + f, dut.u_cfg.u_regs.g_cfeb[f].u_cfeb_ctrl)

@@ -61,20 +61,28 @@ module lia_cfg_upset #(
   assign o_flag  = upset_flag_r;
 
 `ifndef SYNTHESIS
-  // the sampled reset keeps the checks of the next cycle off an edge with reset low
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
+
+  always_ff @(posedge i_clk) begin
+    live_r <= {live_r[0], i_rst_n};
+  end
+
   a_upset_from_correction :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upset |-> $past(|correction_r));
 
   a_flag_set_by_upset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && o_upset) |=> o_flag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1) o_upset |=> o_flag);
 
   a_flag_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rst_n && o_flag && !clear_r[UPSET_DELAY-1]) |=> o_flag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      (o_flag && !clear_r[UPSET_DELAY-1]) |=> o_flag);
 
   a_flag_cleared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rst_n && clear_r[UPSET_DELAY-1] && !o_upset) |=> !o_flag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      (clear_r[UPSET_DELAY-1] && !o_upset) |=> !o_flag);
 `endif
 
 endmodule

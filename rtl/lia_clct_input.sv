@@ -154,15 +154,13 @@ module lia_clct_input
   );
 
 `ifndef SYNTHESIS
-  // checks of the previous cycle need reset high in both cycles, because the values sampled at
-  // the first edge with reset high still predate the reset
-  logic live_r;
-  logic live;
-
-  assign live = i_rst_n && live_r;
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
 
   always_ff @(posedge i_clk) begin
-    live_r <= i_rst_n;
+    live_r <= {live_r[0], i_rst_n};
   end
 
   a_clear_in_phase0 :
@@ -170,7 +168,8 @@ module lia_clct_input
       == '0));
 
   a_cfeb_cfg_at_bx_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live && (i_phase != '0) |-> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      (i_phase != '0) |-> $stable(
       i_cfeb_cfg
   ));
 `endif

@@ -85,19 +85,17 @@ module lia_clct_input_persist
   end
 
 `ifndef SYNTHESIS
-  // checks of the previous cycle need reset high in both cycles, because the values sampled at
-  // the first edge with reset high still predate the reset
-  logic live_r;
-  logic live;
-
-  assign live = i_rst_n && live_r;
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
 
   always_ff @(posedge i_clk) begin
-    live_r <= i_rst_n;
+    live_r <= {live_r[0], i_rst_n};
   end
 
   a_persist_changes_in_phase5 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live && (o_persist != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1) (o_persist != $past(
       o_persist
   )) |-> (i_phase == PHASE_W'(5)));
 

@@ -108,15 +108,13 @@ module lia_clct_input_sample
   assign o_transitions = transitions_r;
 
 `ifndef SYNTHESIS
-  // checks of the previous cycle need reset high in both cycles, because the values sampled at
-  // the first edge with reset high still predate the reset
-  logic live_r;
-  logic live;
-
-  assign live = i_rst_n && live_r;
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
 
   always_ff @(posedge i_clk) begin
-    live_r <= i_rst_n;
+    live_r <= {live_r[0], i_rst_n};
   end
 
   a_transitions_one_hot :
@@ -129,7 +127,7 @@ module lia_clct_input_sample
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (real_r & (real_r + STAGES'(1))) == '0);
 
   a_delay_shift_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live && (delay_r != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1) (delay_r != $past(
       delay_r
   )) |-> (i_phase == PHASE_W'(3)));
 `endif

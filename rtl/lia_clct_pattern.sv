@@ -133,41 +133,39 @@ module lia_clct_pattern
   assign o_cand_bxn = cand_bxn_r;
 
 `ifndef SYNTHESIS
-  // checks need reset high in this and the previous cycle, because a reset released at an edge
-  // already reads high in that edge's checks while the sampled values still predate it
-  logic live_r;
-  logic live;
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
   logic [PHASE_W-1:0] phase_previous_r;
   clct_cand_t [NUM_KEYS-1:0] cand_previous_r;
   logic [CLCT_BXN_W-1:0] cand_bxn_previous_r;
 
-  assign live = i_rst_n && live_r;
-
   always_ff @(posedge i_clk) begin
-    live_r <= i_rst_n;
+    live_r <= {live_r[0], i_rst_n};
     phase_previous_r <= i_phase;
     cand_previous_r <= cand_r;
     cand_bxn_previous_r <= cand_bxn_r;
   end
 
   a_cand_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live && phase_previous_r != VALID_PHASE
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      phase_previous_r != VALID_PHASE
       |-> cand_r == cand_previous_r && cand_bxn_r == cand_bxn_previous_r);
 
   for (genvar k = 0; k < NUM_KEYS; k++) begin : g_check
     a_cand_layers :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        live && cand_r[k].valid
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+        cand_r[k].valid
         |-> cand_r[k].layers != '0 && cand_r[k].layers <= LAYERS_W'(NUM_LAYERS));
 
     a_cand_pattern :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        live && cand_r[k].valid |-> cand_r[k].pattern < PATTERN_W'(NUM_PATTERNS));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+        cand_r[k].valid |-> cand_r[k].pattern < PATTERN_W'(NUM_PATTERNS));
 
     a_cand_clean :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        live && !cand_r[k].valid |-> cand_r[k] == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+        !cand_r[k].valid |-> cand_r[k] == '0);
   end
 `endif
 

@@ -92,32 +92,31 @@ module lia_clct_pattern_best
   assign o_pretrig = pretrig_r;
 
 `ifndef SYNTHESIS
-  // checks need reset high in this and the previous cycle, because a reset released at an edge
-  // already reads high in that edge's checks while the sampled values still predate it
-  logic live_r;
-  logic live;
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
   logic [PHASE_W-1:0] phase_previous_r;
   logic [NUM_KEYS-1:0] pretrig_previous_r;
 
-  assign live = i_rst_n && live_r;
-
   always_ff @(posedge i_clk) begin
-    live_r <= i_rst_n;
+    live_r <= {live_r[0], i_rst_n};
     phase_previous_r <= i_phase;
     pretrig_previous_r <= pretrig_r;
   end
 
   a_pretrig_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live && phase_previous_r != BEST_PHASE |-> pretrig_r == pretrig_previous_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      phase_previous_r != BEST_PHASE |-> pretrig_r == pretrig_previous_r);
 
   a_pretrig_qualified :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live |-> (pretrig_r & ~qualify_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      (pretrig_r & ~qualify_r) == '0);
 
   for (genvar k = 0; k < NUM_KEYS; k++) begin : g_check
     a_best_pattern :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        live |-> best_pattern_r[k] < PATTERN_W'(NUM_PATTERNS));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+        best_pattern_r[k] < PATTERN_W'(NUM_PATTERNS));
   end
 `endif
 

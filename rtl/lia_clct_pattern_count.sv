@@ -78,30 +78,28 @@ module lia_clct_pattern_count
   assign o_layers = layers_r;
 
 `ifndef SYNTHESIS
-  // checks need reset high in this and the previous cycle, because a reset released at an edge
-  // already reads high in that edge's checks while the sampled values still predate it
-  logic live_r;
-  logic live;
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
   logic [PHASE_W-1:0] phase_previous_r;
   logic [NUM_KEYS-1:0][NUM_PATTERNS-1:0][LAYERS_W-1:0] layers_previous_r;
 
-  assign live = i_rst_n && live_r;
-
   always_ff @(posedge i_clk) begin
-    live_r <= i_rst_n;
+    live_r <= {live_r[0], i_rst_n};
     phase_previous_r <= i_phase;
     layers_previous_r <= layers_r;
   end
 
   a_count_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live && phase_previous_r != COUNT_PHASE |-> layers_r == layers_previous_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      phase_previous_r != COUNT_PHASE |-> layers_r == layers_previous_r);
 
   for (genvar k = 0; k < NUM_KEYS; k++) begin : g_check
     for (genvar n = 0; n < NUM_PATTERNS; n++) begin : g_pattern
       a_layers_range :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          live |-> layers_r[k][n] <= LAYERS_W'(NUM_LAYERS));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+          layers_r[k][n] <= LAYERS_W'(NUM_LAYERS));
     end
   end
 `endif

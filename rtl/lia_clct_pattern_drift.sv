@@ -92,19 +92,17 @@ module lia_clct_pattern_drift
   assign o_skipped = skipped_r;
 
 `ifndef SYNTHESIS
-  // checks need reset high in this and the previous cycle, because a reset released at an edge
-  // already reads high in that edge's checks while the sampled values still predate it
-  logic live_r;
-  logic live;
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
   logic [PHASE_W-1:0] phase_previous_r;
   logic [SLOT_W-1:0] read_slot_previous_r;
   logic [DRIFT_SLOTS-1:0] read_done_r;
 
-  assign live = i_rst_n && live_r;
-
   // entries read since their last write
   always_ff @(posedge i_clk) begin
-    live_r <= i_rst_n;
+    live_r <= {live_r[0], i_rst_n};
     phase_previous_r <= i_phase;
     read_slot_previous_r <= read_slot;
     if (!i_rst_n) begin
@@ -122,22 +120,22 @@ module lia_clct_pattern_drift
 
   // each pre-trigger is validated at most once
   a_validated_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live && i_phase == VALID_PHASE && !bypass && read_done_r[read_slot] |-> o_read == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      i_phase == VALID_PHASE && !bypass && read_done_r[read_slot] |-> o_read == '0);
 
   a_cleared_on_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live && phase_previous_r == VALID_PHASE |-> ring_r[read_slot_previous_r] == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      phase_previous_r == VALID_PHASE |-> ring_r[read_slot_previous_r] == '0);
 
   for (genvar s = 0; s < DRIFT_SLOTS; s++) begin : g_check
     a_occupied :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        live |-> occupied_r[s] == (ring_r[s] != '0));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+        occupied_r[s] == (ring_r[s] != '0));
   end
 
   a_pulse_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live && (pretrig_r || skipped_r) |-> phase_previous_r == VALID_PHASE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      (pretrig_r || skipped_r) |-> phase_previous_r == VALID_PHASE);
 `endif
 
 endmodule

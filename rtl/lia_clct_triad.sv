@@ -103,15 +103,13 @@ module lia_clct_triad
   assign o_triads = triads_r;
 
 `ifndef SYNTHESIS
-  // checks of the previous cycle need reset high in both cycles, because the values sampled at
-  // the first edge with reset high still predate the reset
-  logic live_r;
-  logic live;
-
-  assign live = i_rst_n && live_r;
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
 
   always_ff @(posedge i_clk) begin
-    live_r <= i_rst_n;
+    live_r <= {live_r[0], i_rst_n};
   end
 
   logic [WIDTH-1:0] enter_done;
@@ -160,14 +158,15 @@ module lia_clct_triad
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (decode && !i_real) |-> (not_held == '0));
 
   a_state_changes_at_decode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live && (state_r != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1) (state_r != $past(
       state_r
   )) |-> ($past(
       i_phase
   ) == DECODE_PHASE));
 
   a_triads_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live && (triads_r != '0) |-> ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      (triads_r != '0) |-> ($past(
       i_phase
   ) == COUNT_PHASE));
 `endif

@@ -72,6 +72,15 @@ module lia_input_capture
   assign o_stretched = stretched_r;
 
 `ifndef SYNTHESIS
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
+
+  always_ff @(posedge i_clk) begin
+    live_r <= {live_r[0], i_rst_n};
+  end
+
   logic [NUM_CHANNELS-1:0] active;
 
   always_comb begin
@@ -86,21 +95,16 @@ module lia_input_capture
   )) == '0));
 
   a_masked_one_shot_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && capture |=> ((active & $past(
-      i_mask
-  )) == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      capture |=> (active & $past(i_mask)) == '0);
 
   a_hits_change_in_phase5 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && ((hits_r != $past(
-      hits_r
-  )) || (raw_edges_r != $past(
-      raw_edges_r
-  ))) |-> (i_phase == PHASE_W'(5)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      (hits_r != $past(hits_r) || raw_edges_r != $past(raw_edges_r)) |-> i_phase == PHASE_W'(5));
 
   a_stretched_change_in_phase6 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && (stretched_r != $past(
-      stretched_r
-  )) |-> (i_phase == PHASE_W'(6)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      stretched_r != $past(stretched_r) |-> i_phase == PHASE_W'(6));
 `endif
 
 endmodule

@@ -88,6 +88,15 @@ module lia_pattern_count
   end
 
 `ifndef SYNTHESIS
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
+
+  always_ff @(posedge i_clk) begin
+    live_r <= {live_r[0], i_rst_n};
+  end
+
   logic [PHASE_W-1:0] phase_q;
   logic [NUM_KEYS-1:0][LAYERS_W-1:0] collision_q;
   logic [NUM_KEYS-1:0][LAYERS_W-1:0] accel_q;
@@ -106,8 +115,8 @@ module lia_pattern_count
   end
 
   a_count_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_rst_n) && phase_q != COUNT_PHASE |-> o_collision_layers == collision_q && o_accel_layers == accel_q);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      phase_q != COUNT_PHASE |-> o_collision_layers == collision_q && o_accel_layers == accel_q);
 `endif
 
 endmodule

@@ -71,6 +71,15 @@ module lia_pattern_pretrig
   assign o_delayed_bx_free = bx_free_line_r[i_drift_delay];
 
 `ifndef SYNTHESIS
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
+
+  always_ff @(posedge i_clk) begin
+    live_r <= {live_r[0], i_rst_n};
+  end
+
   logic [PHASE_W-1:0] phase_q;
   logic [DELAY_DEPTH-1:0][NUM_KEYS-1:0] line_q;
 
@@ -80,8 +89,8 @@ module lia_pattern_pretrig
   end
 
   a_line_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_rst_n) && phase_q != PRETRIG_PHASE |-> line_r == line_q);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      phase_q != PRETRIG_PHASE |-> line_r == line_q);
 
   a_bx_free_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

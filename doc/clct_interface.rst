@@ -275,6 +275,11 @@ The rank of a candidate is ``{layers, pattern}``. With ``G = ghost_distance`` (0
 * a candidate ``j`` with ``|j - k| <= G`` (``j = k`` included) survived cancellation in BX ``v - 1`` with a
   rank equal to or higher than that of ``k``.
 
+Every cathode setting is dated to a BX, so the survivors of BX ``v - 1`` are defined in every validation
+BX, and the second condition applies in the first validation BX after a change of setting as in any
+other. After a change of drift delay, BX ``v - 1`` may have validated another pre-trigger BX or none, and
+its survivors are still the ones compared.
+
 The survivors are ranked by ``{layers, pattern, key}``. The best becomes ``clct0`` and the second
 ``clct1``.
 

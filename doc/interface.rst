@@ -225,6 +225,12 @@ With ``G = ghost_distance`` (0 to 3), the candidate at key ``k`` in BX ``v`` is 
 * a candidate ``j`` with ``|j - k| <= G`` (``j = k`` included) survived cancellation in BX ``v - 1`` with
   at least as many layers as ``k`` has in BX ``v``.
 
+The second condition does not apply to the candidates pre-triggered in a BX ``B`` in which one of the
+settings listed under "Configuration change with LCTs in flight" ("Requests that meet") differs from its
+value in BX ``B - 1``. The survivors of the BX before are not defined then, so these candidates are
+compared within their own BX only. A setting counts as changed when its register field changes, even if
+its clamped value stays the same.
+
 The survivors are ranked by ``{layers, preferred, key}``, where ``preferred`` is 1 for a collision
 candidate under preference mode 1 and for an accelerator candidate under mode 2. The best becomes ``lct0``
 and the second ``lct1``.

@@ -61,6 +61,7 @@ module lia_alct
   cand_t [NUM_KEYS-1:0] cand;
   logic [LCT_BXN_W-1:0] cand_bxn;
   logic [BX_FREE_W-1:0] cand_bx_free;
+  logic cand_changed;
   lct_word_t lct_word;
   logic [BX_FREE_W-1:0] lct_bx_free;
 
@@ -143,10 +144,12 @@ module lia_alct
       .i_bx_free(bx_free),
       .i_bx_rec(bx_rec),
       .i_cfg(cfg),
+      .i_phase_delay(phase_delay),
       .i_stretched(stretched),
       .o_cand(cand),
       .o_cand_bxn(cand_bxn),
       .o_cand_bx_free(cand_bx_free),
+      .o_cand_changed(cand_changed),
       .o_pretrig(trig_events.pretrig)
   );
 
@@ -160,6 +163,7 @@ module lia_alct
       .i_cand(cand),
       .i_cand_bxn(cand_bxn),
       .i_cand_bx_free(cand_bx_free),
+      .i_cand_changed(cand_changed),
       .o_lct(lct_word),
       .o_lct_bx_free(lct_bx_free),
       .o_lct_count(trig_events.lcts)

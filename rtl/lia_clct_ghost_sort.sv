@@ -77,6 +77,7 @@ module lia_clct_ghost_sort
       .i_rst_n(i_rst_n),
       .i_phase(i_phase),
       .i_distance(i_ghost_distance),
+      .i_skip_previous(1'b0),
       .i_rank(cand_rank),
       .i_data('0),
       .o_survivor_rank(survivor_rank),
@@ -143,19 +144,17 @@ module lia_clct_ghost_sort
   assign o_clct_count = clct_count_r;
 
 `ifndef SYNTHESIS
-  // checks need reset high in this and the previous cycle, because a reset released at an edge
-  // already reads high in that edge's checks while the sampled values still predate it
-  logic live_r;
-  logic live;
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
   logic [PHASE_W-1:0] phase_previous_r;
   clct_cand_t [NUM_KEYS-1:0] cand_previous_r;
   logic [CLCT_BXN_W-1:0] cand_bxn_previous_r;
   clct_word_t clct_previous_r;
 
-  assign live = i_rst_n && live_r;
-
   always_ff @(posedge i_clk) begin
-    live_r <= i_rst_n;
+    live_r <= {live_r[0], i_rst_n};
     phase_previous_r <= i_phase;
     cand_previous_r <= i_cand;
     cand_bxn_previous_r <= i_cand_bxn;
@@ -163,13 +162,13 @@ module lia_clct_ghost_sort
   end
 
   a_cand_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live && i_phase != CAND_FIRST_PHASE
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      i_phase != CAND_FIRST_PHASE
       |-> i_cand == cand_previous_r && i_cand_bxn == cand_bxn_previous_r);
 
   a_clct_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live && i_phase != CLCT_FIRST_PHASE |-> clct_r == clct_previous_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      i_phase != CLCT_FIRST_PHASE |-> clct_r == clct_previous_r);
 
   a_clct_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

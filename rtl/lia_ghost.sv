@@ -13,6 +13,7 @@ module lia_ghost
     input  logic                              i_rst_n,
     input  logic [   PHASE_W-1:0]             i_phase,
     input  logic [DISTANCE_W-1:0]             i_distance,
+    input  logic                              i_skip_previous,
     input  logic [  NUM_KEYS-1:0][RANK_W-1:0] i_rank,
     input  logic [  NUM_KEYS-1:0][DATA_W-1:0] i_data,
     output logic [  NUM_KEYS-1:0][RANK_W-1:0] o_survivor_rank,
@@ -26,7 +27,7 @@ module lia_ghost
   logic [NUM_KEYS-1:0][RANK_W-1:0] survivor_rank_r;
   logic [NUM_KEYS-1:0][DATA_W-1:0] survivor_data_r;
 
-  // neighbour comparison against this BX and the survivors of the previous BX
+  // neighbour comparison against this BX and, unless skipped, the survivors of the previous BX
   always_comb begin
     for (int k = 0; k < NUM_KEYS; k++) begin
       beaten_nxt[k] = 1'b0;
@@ -35,7 +36,7 @@ module lia_ghost
           if (o != 0 && (i_rank[k+o] > i_rank[k] || (i_rank[k+o] == i_rank[k] && o > 0))) begin
             beaten_nxt[k] = 1'b1;
           end
-          if (survivor_rank_r[k+o] >= i_rank[k]) begin
+          if (!i_skip_previous && survivor_rank_r[k+o] >= i_rank[k]) begin
             beaten_nxt[k] = 1'b1;
           end
         end

@@ -16,6 +16,7 @@ module lia_ghost_sort
     input  cand_t     [ NUM_KEYS-1:0] i_cand,
     input  logic      [LCT_BXN_W-1:0] i_cand_bxn,
     input  logic      [BX_FREE_W-1:0] i_cand_bx_free,
+    input  logic                      i_cand_changed,
     output lct_word_t                 o_lct,
     output logic      [BX_FREE_W-1:0] o_lct_bx_free,
     output logic      [          1:0] o_lct_count
@@ -90,6 +91,7 @@ module lia_ghost_sort
       .i_rst_n(i_rst_n),
       .i_phase(i_phase),
       .i_distance(i_cfg.ghost_distance),
+      .i_skip_previous(i_cand_changed),
       .i_rank(cand_rank),
       .i_data(cand_accel),
       .o_survivor_rank(survivor_rank),
@@ -153,10 +155,20 @@ module lia_ghost_sort
   end
 
 `ifndef SYNTHESIS
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
+
+  always_ff @(posedge i_clk) begin
+    live_r <= {live_r[0], i_rst_n};
+  end
+
   logic [PHASE_W-1:0] phase_q;
   cand_t [NUM_KEYS-1:0] cand_q;
   logic [LCT_BXN_W-1:0] cand_bxn_q;
   logic [BX_FREE_W-1:0] cand_bx_free_q;
+  logic cand_changed_q;
   lct_word_t lct_q;
   logic [BX_FREE_W-1:0] lct_bx_free_q;
 
@@ -165,14 +177,16 @@ module lia_ghost_sort
     cand_q <= i_cand;
     cand_bxn_q <= i_cand_bxn;
     cand_bx_free_q <= i_cand_bx_free;
+    cand_changed_q <= i_cand_changed;
     lct_q <= o_lct;
     lct_bx_free_q <= o_lct_bx_free;
   end
 
   a_cand_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_rst_n) && i_phase != CAND_FIRST_PHASE
-      |-> i_cand == cand_q && i_cand_bxn == cand_bxn_q && i_cand_bx_free == cand_bx_free_q);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      i_phase != CAND_FIRST_PHASE
+      |-> i_cand == cand_q && i_cand_bxn == cand_bxn_q && i_cand_bx_free == cand_bx_free_q
+          && i_cand_changed == cand_changed_q);
 
   a_lct_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

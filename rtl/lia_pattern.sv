@@ -5,24 +5,27 @@ module lia_pattern
 #(
     parameter int NUM_SLICES = `LIA_NUM_SLICES,
     localparam int NUM_CHANNELS = NUM_SLICES * SLICE_CHANNELS,
-    localparam int NUM_KEYS = NUM_SLICES * SLICE_WIRE_GROUPS
+    localparam int NUM_KEYS = NUM_SLICES * SLICE_WIRE_GROUPS,
+    localparam int NUM_GROUPS = NUM_SLICES * NUM_LAYERS
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic    [     PHASE_W-1:0] i_phase,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic    [     PHASE_W-1:0]      i_phase,
     // the pre-trigger BX is taken from the BX record, which carries its own index
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic    [   BX_FREE_W-1:0] i_bx_free,
+    input  logic    [   BX_FREE_W-1:0]      i_bx_free,
     // only the BX index and the low BX counter bits are used
-    input  bx_rec_t                    i_bx_rec,
+    input  bx_rec_t                         i_bx_rec,
     // shared configuration record, only the trigger fields are used
-    input  cfg_t                       i_cfg,
+    input  cfg_t                            i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    [NUM_CHANNELS-1:0] i_stretched,
-    output cand_t   [    NUM_KEYS-1:0] o_cand,
-    output logic    [   LCT_BXN_W-1:0] o_cand_bxn,
-    output logic    [   BX_FREE_W-1:0] o_cand_bx_free,
-    output logic                       o_pretrig
+    input  logic    [  NUM_GROUPS-1:0][2:0] i_phase_delay,
+    input  logic    [NUM_CHANNELS-1:0]      i_stretched,
+    output cand_t   [    NUM_KEYS-1:0]      o_cand,
+    output logic    [   LCT_BXN_W-1:0]      o_cand_bxn,
+    output logic    [   BX_FREE_W-1:0]      o_cand_bx_free,
+    output logic                            o_cand_changed,
+    output logic                            o_pretrig
 );
 
   // load phases, each register loads at the end of its phase
@@ -32,6 +35,23 @@ module lia_pattern
   localparam logic [PHASE_W-1:0] CAND_PHASE = 3'd1;
 
   localparam int LAYERS_W = $clog2(NUM_LAYERS + 1);
+  localparam int DRIFT_DEPTH = 16;
+
+  // trigger settings whose change frees the LCTs pre-triggered before it
+  typedef struct packed {
+    logic [NUM_GROUPS-1:0][2:0] phase_delay;
+    logic [3:0] filter_width;
+    logic [3:0] stretch;
+    logic [1:0] lockout;
+    logic [NUM_LAYERS-1:0][ENV_OFFSETS-1:0] collision_envelope;
+    logic [NUM_LAYERS-1:0][ENV_OFFSETS-1:0] accel_envelope;
+    logic [2:0] pretrig_threshold;
+    logic [2:0] valid_threshold;
+    logic [3:0] drift_delay;
+    trig_mode_e trig_mode;
+    pref_mode_e pref_mode;
+    logic [1:0] ghost_distance;
+  } settings_t;
 
   logic [NUM_KEYS-1:0][LAYERS_W-1:0] collision_layers;
   logic [NUM_KEYS-1:0][LAYERS_W-1:0] accel_layers;
@@ -43,6 +63,10 @@ module lia_pattern
   logic accel_allowed;
   logic [LAYERS_W-1:0] valid_threshold;
   cand_t [NUM_KEYS-1:0] cand_nxt;
+  settings_t settings;
+  settings_t settings_r;
+  logic [1:0] changed_r;
+  logic [DRIFT_DEPTH-1:0] changed_line_r;
 
   lia_pattern_count #(
       .NUM_SLICES(NUM_SLICES),
@@ -78,6 +102,37 @@ module lia_pattern
       .o_delayed_bxn(delayed_bxn),
       .o_delayed_bx_free(delayed_bx_free)
   );
+
+  // Every BX whose trigger settings differ from those of the BX before is marked and the mark
+  // follows its pre-triggers through the drift delay, so that ghost cancellation of the first
+  // BX after a change does not look back to the BX before it, whose survivors are not defined.
+  assign settings = '{
+          phase_delay: i_phase_delay,
+          filter_width: i_cfg.filter_width,
+          stretch: i_cfg.stretch,
+          lockout: i_cfg.lockout,
+          collision_envelope: i_cfg.collision_envelope,
+          accel_envelope: i_cfg.accel_envelope,
+          pretrig_threshold: i_cfg.pretrig_threshold,
+          valid_threshold: i_cfg.valid_threshold,
+          drift_delay: i_cfg.drift_delay,
+          trig_mode: i_cfg.trig_mode,
+          pref_mode: i_cfg.pref_mode,
+          ghost_distance: i_cfg.ghost_distance
+      };
+
+  // the pre-triggers of BX n enter the drift line in phase 0 of BX n + 2
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settings_r <= '0;
+      changed_r <= '0;
+      changed_line_r <= '0;
+    end else if (i_phase == PRETRIG_PHASE) begin
+      settings_r <= settings;
+      changed_r <= {changed_r[0], settings != settings_r};
+      changed_line_r <= {changed_line_r[DRIFT_DEPTH-2:0], changed_r[1]};
+    end
+  end
 
   // envelopes allowed at validation
   assign collision_allowed = i_cfg.trig_mode != TRIG_ACCEL_ONLY && i_cfg.pref_mode != PREF_IGNORE_COLL;
@@ -116,6 +171,7 @@ module lia_pattern
       o_cand <= '0;
       o_cand_bxn <= '0;
       o_cand_bx_free <= '0;
+      o_cand_changed <= 1'b0;
       o_pretrig <= 1'b0;
     end else begin
       o_pretrig <= 1'b0;
@@ -123,28 +179,41 @@ module lia_pattern
         o_cand <= cand_nxt;
         o_cand_bxn <= delayed_bxn;
         o_cand_bx_free <= delayed_bx_free;
+        o_cand_changed <= changed_line_r[i_cfg.drift_delay];
         o_pretrig <= |pretrig_now;
       end
     end
   end
 
 `ifndef SYNTHESIS
+  // Checks that look back are off at a reset edge and at the edge after it. The simulator
+  // evaluates the disable condition after the edge, when a reset one edge long is already over,
+  // and the values sampled at the next edge still predate the reset.
+  logic [1:0] live_r;
+
+  always_ff @(posedge i_clk) begin
+    live_r <= {live_r[0], i_rst_n};
+  end
+
   logic  [  PHASE_W-1:0] phase_q;
   cand_t [ NUM_KEYS-1:0] cand_q;
   logic  [LCT_BXN_W-1:0] cand_bxn_q;
   logic  [BX_FREE_W-1:0] cand_bx_free_q;
+  logic                  cand_changed_q;
 
   always_ff @(posedge i_clk) begin
     phase_q <= i_phase;
     cand_q <= o_cand;
     cand_bxn_q <= o_cand_bxn;
     cand_bx_free_q <= o_cand_bx_free;
+    cand_changed_q <= o_cand_changed;
   end
 
   a_cand_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_rst_n) && phase_q != CAND_PHASE
-      |-> o_cand == cand_q && o_cand_bxn == cand_bxn_q && o_cand_bx_free == cand_bx_free_q);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || live_r != '1)
+      phase_q != CAND_PHASE
+      |-> o_cand == cand_q && o_cand_bxn == cand_bxn_q && o_cand_bx_free == cand_bx_free_q
+          && o_cand_changed == cand_changed_q);
 
   a_pretrig_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pretrig |-> phase_q == CAND_PHASE);

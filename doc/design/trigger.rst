@@ -32,13 +32,20 @@ The pre-trigger stage takes the BX number (``bxn[4:0]``) and the BX index (``bx_
 ``i_bx_rec``, which describes BX m from phase 4 of BX m+1 to phase 3 of BX m+2. Both travel down the
 delay line beside the pre-trigger bits, so all keys of one word share the pre-trigger BX n.
 
+In phase 0 of every BX the pattern finder compares the trigger settings whose change frees LCTs (both
+envelopes, both thresholds, both modes, drift delay, stretch, lockout, ghost distance, filter width and
+the phase delays) with a copy taken in phase 0 of the BX before. The result marks BX m when they
+differ. It is delayed by two BX and enters a 16-entry line beside the pre-trigger bits, so it reaches
+validation with the pre-triggers of BX m. ``lia_ghost`` leaves out the survivors of BX v-1 for a marked
+word (``i_skip_previous``), because those survivors lie in the free window of the change.
+
 Unit boundary
 -------------
 
-``o_cand``, ``o_cand_bxn`` and ``o_cand_bx_free`` of validation BX v change at the start of phase 2
-of BX v+2 (cycle 8v+18) and hold for 8 cycles. ``lia_ghost_sort`` samples them at the end of phase 2.
-An invalid candidate is all zero. ``o_pretrig`` pulses for one cycle in phase 2 of BX m+2 when any
-key pre-triggered in BX m.
+``o_cand``, ``o_cand_bxn``, ``o_cand_bx_free`` and ``o_cand_changed`` of validation BX v change at the
+start of phase 2 of BX v+2 (cycle 8v+18) and hold for 8 cycles. ``lia_ghost_sort`` samples them at the
+end of phase 2. An invalid candidate is all zero. ``o_pretrig`` pulses for one cycle in phase 2 of BX
+m+2 when any key pre-triggered in BX m.
 
 ``o_lct`` and ``o_lct_bx_free`` change at the start of phase 0 of BX v+4 and hold for the BX.
 ``o_lct_count`` gives the number of valid LCTs in the word during that phase 0 cycle and is 0 in the
@@ -72,6 +79,7 @@ layer counts                    672
 previous pre-trigger count      336
 drift delay line (16 BX)        2032
 candidates and BX fields        575
+settings copy, change mark      231
 ghost comparison                672
 survivors                       560
 sort stages                     1118

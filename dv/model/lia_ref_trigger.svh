@@ -6,6 +6,7 @@ class lia_ref_trigger;
   localparam int KEEP_BX = 1024;
   localparam int ENV_COLLISION = 0;
   localparam int ENV_ACCEL = 1;
+  localparam int SETTINGS_BITS = 3 * 42 + 14 + 60 + 12;
 
   lia_ref_cfg cfg;
 
@@ -40,11 +41,14 @@ class lia_ref_trigger;
   protected bit [31:0] word_at_output[int];
   protected int pretrig_at_output[int];
   protected int last_pattern_bx;
+  protected bit [SETTINGS_BITS-1:0] settings_before;
+  bit settings_changed[int];
 
   // counts for counter checks
   int pretrig_bx_count;
   int lct_count;
   int automasked_count;
+  int look_back_skipped;
 
   function new(lia_ref_cfg configuration);
     cfg = configuration;
@@ -73,6 +77,8 @@ class lia_ref_trigger;
     inject_pending_bx = -1;
     last_cycle = -1;
     last_pattern_bx = -1;
+    settings_before = settings();
+    settings_changed.delete();
     raw_edges.delete();
     qualified_edges.delete();
     hit_vectors.delete();
@@ -87,6 +93,7 @@ class lia_ref_trigger;
     pretrig_bx_count = 0;
     lct_count = 0;
     automasked_count = 0;
+    look_back_skipped = 0;
   endfunction
 
   // geometry
@@ -105,6 +112,30 @@ class lia_ref_trigger;
   function bit [MAX_CHANNELS-1:0] chamber_channels();
     bit [MAX_CHANNELS-1:0] result = '0;
     for (int c = 0; c < num_channels(); c++) result[c] = 1'b1;
+    return result;
+  endfunction
+
+  // the undated trigger settings, whose change frees the LCTs pre-triggered just before it
+  function bit [SETTINGS_BITS-1:0] settings();
+    bit [SETTINGS_BITS-1:0] result = '0;
+    int at = 0;
+    foreach (cfg.phase_delay[g]) begin
+      result[at+:3] = cfg.phase_delay[g];
+      at += 3;
+    end
+    result[at+:14] = {
+      cfg.cfg.filter_width, cfg.cfg.stretch, cfg.cfg.lockout, cfg.cfg.drift_delay
+    };
+    at += 14;
+    result[at+:60] = {cfg.cfg.collision_envelope, cfg.cfg.accel_envelope};
+    at += 60;
+    result[at+:12] = {
+      cfg.cfg.pretrig_threshold,
+      cfg.cfg.valid_threshold,
+      2'(cfg.cfg.trig_mode),
+      2'(cfg.cfg.pref_mode),
+      cfg.cfg.ghost_distance
+    };
     return result;
   endfunction
 
@@ -265,6 +296,10 @@ class lia_ref_trigger;
     bit fire;
     int length = stretch_length();
 
+    // a change of the settings in effect from BX bx + 1
+    if (settings() != settings_before) settings_changed[bx+1] = 1;
+    settings_before = settings();
+
     mask = cfg.hot_mask | automask_for_bx[bx];
     if (cfg.cfg.mask_all) mask = '1;
     fire = (inject_pending_bx == bx) && (cfg.cfg.inject_mode != lia_pkg::INJECT_OFF);
@@ -302,6 +337,7 @@ class lia_ref_trigger;
     pretrig_keys.delete(old);
     word_at_output.delete(old);
     pretrig_at_output.delete(old);
+    settings_changed.delete(old);
     bxn_of.delete(old);
   endfunction
 
@@ -349,6 +385,7 @@ class lia_ref_trigger;
     int best[2];
     int best_rank[2];
     bit [31:0] word = '0;
+    bit look_back;
 
     if (bx != last_pattern_bx + 1) $fatal(1, "pattern model stepped out of order at BX %0d", bx);
     last_pattern_bx = bx;
@@ -408,18 +445,23 @@ class lia_ref_trigger;
       end
     end
 
-    // ghost cancellation against the same and the previous BX
+    // ghost cancellation against the same and the previous BX, which is skipped for the
+    // pre-triggers of the first BX of new settings
+    look_back = !settings_changed.exists(pretrig_bx);
     for (int k = 0; k < MAX_KEYS; k++) begin
       survivor[k] = 0;
       survivor_accel[k] = 0;
       if (candidate[k]) begin
         bit suppressed = 0;
+        bit by_previous = 0;
         for (int j = k - ghost; j <= k + ghost; j++) begin
           if (j < 0 || j >= MAX_KEYS) continue;
           if (j != k && candidate[j] && (layers[j] > layers[k] || (layers[j] == layers[k] && j > k)))
             suppressed = 1;
-          if (previous_survivor[j] != 0 && previous_survivor[j] >= layers[k]) suppressed = 1;
+          if (previous_survivor[j] != 0 && previous_survivor[j] >= layers[k]) by_previous = 1;
         end
+        if (by_previous && !look_back && !suppressed) look_back_skipped++;
+        if (by_previous && look_back) suppressed = 1;
         if (!suppressed) begin
           survivor[k] = layers[k];
           survivor_accel[k] = accel[k];

@@ -10,6 +10,10 @@ int change_write_lead = -1;
 int change_aim_slice = -1;
 int change_aimed = 0;
 
+// distance of the key pair that change_write aims across the BX of effect, none when zero
+int change_aim_ghost = 0;
+int change_ghost_aimed = 0;
+
 // a write whose falling TCK is seen at a random phase; returns the BX in which it takes effect
 task automatic change_write(int addr, bit [31:0] data, output int landing);
   int previous = u_sb.last_write_bx;
@@ -18,6 +22,7 @@ task automatic change_write(int addr, bit [31:0] data, output int landing);
   repeat ($urandom_range(7, 0)) @(posedge clk);
   if (change_write_lead >= 0) predicted = (cycle + change_write_lead + 12) / 8;
   if (change_aim_slice >= 0 && predicted >= 0) change_aim(predicted);
+  if (change_aim_ghost > 0 && predicted >= 0) change_aim_pair(predicted, change_aim_ghost);
   u_jtag.reg_write(addr, data);
   wait (u_sb.last_write_bx != previous);
   landing = u_sb.last_write_bx;
@@ -34,6 +39,21 @@ function automatic void change_aim(int landing);
     void'(chamber.add_track(pretrig - 1 + i, 16 * change_aim_slice + 2 + 5 * i, 0, 1));
   end
   change_aimed++;
+endfunction
+
+// Only a pair 3 keys apart stays clear of the other key's envelopes, so pairs are aimed only when
+// the ghost distance after the change is 3.
+function automatic int change_pair_distance(bit [1:0] ghost_distance);
+  return (ghost_distance == 2'd3) ? 3 : 0;
+endfunction
+
+// Straight six-layer tracks at keys k and k + distance that pre-trigger in the BX before the BX of
+// effect and in the BX of effect. Without the look-back the second one is a candidate of its own BX.
+function automatic void change_aim_pair(int landing, int distance);
+  int key = $urandom_range(chamber.num_keys() - 1 - distance, 0);
+  void'(chamber.add_track(landing - 1, key, 1, 1));
+  void'(chamber.add_track(landing, key + distance, 1, 1));
+  change_ghost_aimed++;
 endfunction
 
 // the SCRATCH copies hold the old value up to the boundary and the new one from it
@@ -105,6 +125,8 @@ task automatic change_mask_all(bit value, output int landing);
   change_write(u_sb.regs.ADDR_INPUT_CTRL, input_ctrl, landing);
 endtask
 
+localparam int CHANGE_ROUNDS = 8;
+
 // hot mask, mask-all, envelopes, thresholds, modes, drift delay and one-shots changed under tracks
 task automatic test_cfg_change_trigger();
   int stop;
@@ -115,6 +137,7 @@ task automatic test_cfg_change_trigger();
   bit [29:0] collision = 30'(lia_pkg::CFG_DEFAULT.collision_envelope);
   bit [29:0] accel = 30'(lia_pkg::CFG_DEFAULT.accel_envelope);
   int duration = 6000;
+  int rounds = 0;
   void'($value$plusargs("CHANGE_BX=%d", duration));
 
   // apply time at each phase of the falling TCK
@@ -122,80 +145,94 @@ task automatic test_cfg_change_trigger();
   change_measure_lead();
   for (int phase = 0; phase < 8; phase++) change_timing(phase);
 
-  chamber.noise_on = 1;
-  stop = current_bx() + duration;
-  fork
-    while (current_bx() < stop) traffic(1, 45, 4);
-    while (current_bx() < stop - 200) begin
-      case ($urandom_range(
-          9, 0
-      ))
-        0: begin
-          int word = $urandom_range(3 * NUM_SLICES - 1, 0);
-          bit [31:0] bits = $urandom() & $urandom() & $urandom();
-          if ($urandom_range(3, 0) == 0) bits = '0;
-          hot[32*word+:32] = bits;
-          change_write(u_sb.regs.ADDR_HOT_MASK + word, bits, landing);
-          dated++;
-        end
-        1, 2: begin
-          // layers 2 and 3 of one slice masked or unmasked under aimed tracks
-          int word;
-          change_aim_slice = $urandom_range(NUM_SLICES - 1, 0);
-          word = 3 * change_aim_slice + 1;
-          hot[32*word+:32] = (hot[32*word+:32] == '1) ? '0 : '1;
-          change_write(u_sb.regs.ADDR_HOT_MASK + word, hot[32*word+:32], landing);
-          change_aim_slice = -1;
-          dated++;
-        end
-        3: begin
-          change_aim_slice = $urandom_range(NUM_SLICES - 1, 0);
-          change_mask_all(1, landing);
-          change_mask_all(0, landing);
-          change_aim_slice = -1;
-          dated += 2;
-        end
-        4: begin
-          change_write(u_sb.regs.ADDR_COLLISION_ENVELOPE, change_envelope(collision), landing);
-          undated++;
-        end
-        5: begin
-          change_write(u_sb.regs.ADDR_ACCEL_ENVELOPE, change_envelope(accel), landing);
-          undated++;
-        end
-        6, 7: begin
-          bit [31:0] value = $urandom_range(
-              3, 2
-          ) | ($urandom_range(
-              5, 3
-          ) << 4) | ($urandom_range(
-              15, 0
-          ) << 8) | ($urandom_range(
-              3, 0
-          ) << 12) | ($urandom_range(
-              3, 0
-          ) << 14) | ($urandom_range(
-              3, 0
-          ) << 16);
-          change_write(u_sb.regs.ADDR_TRIG_CTRL, value, landing);
-          undated++;
-        end
-        default: begin
-          bit [31:0] value = 32'h2 | ($urandom_range(15, 1) << 4) | ($urandom_range(3, 1) << 8);
-          change_write(u_sb.regs.ADDR_INPUT_CTRL, value, landing);
-          undated++;
-        end
-      endcase
-    end
-  join
-  drain(120);
+  // Random settings can leave the trigger nearly idle for a whole round, so rounds of changes
+  // go on until the LCT words compared reach 200, within a limit of rounds.
+  do begin
+    chamber.noise_on = 1;
+    stop = current_bx() + duration;
+    fork
+      while (current_bx() < stop) traffic(1, 45, 4);
+      while (current_bx() < stop - 200) begin
+        case ($urandom_range(
+            9, 0
+        ))
+          0: begin
+            int word = $urandom_range(3 * NUM_SLICES - 1, 0);
+            bit [31:0] bits = $urandom() & $urandom() & $urandom();
+            if ($urandom_range(3, 0) == 0) bits = '0;
+            hot[32*word+:32] = bits;
+            change_write(u_sb.regs.ADDR_HOT_MASK + word, bits, landing);
+            dated++;
+          end
+          1, 2: begin
+            // layers 2 and 3 of one slice masked or unmasked under aimed tracks
+            int word;
+            change_aim_slice = $urandom_range(NUM_SLICES - 1, 0);
+            word = 3 * change_aim_slice + 1;
+            hot[32*word+:32] = (hot[32*word+:32] == '1) ? '0 : '1;
+            change_write(u_sb.regs.ADDR_HOT_MASK + word, hot[32*word+:32], landing);
+            change_aim_slice = -1;
+            dated++;
+          end
+          3: begin
+            change_aim_slice = $urandom_range(NUM_SLICES - 1, 0);
+            change_mask_all(1, landing);
+            change_mask_all(0, landing);
+            change_aim_slice = -1;
+            dated += 2;
+          end
+          4: begin
+            change_aim_ghost = change_pair_distance(u_sb.cfg.cfg.ghost_distance);
+            change_write(u_sb.regs.ADDR_COLLISION_ENVELOPE, change_envelope(collision), landing);
+            undated++;
+          end
+          5: begin
+            change_aim_ghost = change_pair_distance(u_sb.cfg.cfg.ghost_distance);
+            change_write(u_sb.regs.ADDR_ACCEL_ENVELOPE, change_envelope(accel), landing);
+            undated++;
+          end
+          6, 7: begin
+            bit [31:0] value = $urandom_range(
+                3, 2
+            ) | ($urandom_range(
+                5, 3
+            ) << 4) | ($urandom_range(
+                15, 0
+            ) << 8) | ($urandom_range(
+                3, 0
+            ) << 12) | ($urandom_range(
+                3, 0
+            ) << 14) | ($urandom_range(
+                3, 0
+            ) << 16);
+            change_aim_ghost = change_pair_distance(value[17:16]);
+            change_write(u_sb.regs.ADDR_TRIG_CTRL, value, landing);
+            undated++;
+          end
+          default: begin
+            bit [31:0] value = 32'h2 | ($urandom_range(15, 1) << 4) | ($urandom_range(3, 1) << 8);
+            change_aim_ghost = change_pair_distance(u_sb.cfg.cfg.ghost_distance);
+            change_write(u_sb.regs.ADDR_INPUT_CTRL, value, landing);
+            undated++;
+          end
+        endcase
+        change_aim_ghost = 0;
+      end
+    join
+    drain(120);
+    rounds++;
+  end while (u_sb.lct_nonzero < 200 && rounds < CHANGE_ROUNDS);
+  $display("FIGURE cfg_change_trigger_rounds %0d", rounds);
   $display("FIGURE cfg_change_trigger_dated_writes %0d", dated);
   $display("FIGURE cfg_change_trigger_undated_writes %0d", undated);
   $display("FIGURE cfg_change_trigger_lcts_free %0d", u_sb.lct_skipped);
   $display("FIGURE cfg_change_trigger_aimed_writes %0d", change_aimed);
+  $display("FIGURE cfg_change_trigger_pairs_aimed %0d", change_ghost_aimed);
+  $display("FIGURE cfg_change_trigger_look_back_skipped %0d", u_sb.trigger.look_back_skipped);
   check(dated >= 10 && undated >= 5 && change_aimed >= 6, $sformatf(
         "%0d dated (%0d aimed) and %0d undated changes", dated, change_aimed, undated));
-  check(u_sb.lct_nonzero >= 200, $sformatf("only %0d LCT words compared", u_sb.lct_nonzero));
+  check(u_sb.lct_nonzero >= 200, $sformatf(
+        "only %0d LCT words compared in %0d rounds", u_sb.lct_nonzero, rounds));
   finish_test(1, 1);
 endtask
 

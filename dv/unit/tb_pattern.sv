@@ -22,6 +22,7 @@ module tb_pattern;
   cand_t     [    NUM_KEYS-1:0] cand;
   logic      [   LCT_BXN_W-1:0] cand_bxn;
   logic      [   BX_FREE_W-1:0] cand_bx_free;
+  logic                         cand_changed;
   logic                         pretrig;
   lct_word_t                    lct;
   logic      [   BX_FREE_W-1:0] lct_bx_free;
@@ -37,10 +38,12 @@ module tb_pattern;
       .i_bx_free     (bx_free),
       .i_bx_rec      (bx_rec),
       .i_cfg         (cfg),
+      .i_phase_delay ('0),
       .i_stretched   (stretched),
       .o_cand        (cand),
       .o_cand_bxn    (cand_bxn),
       .o_cand_bx_free(cand_bx_free),
+      .o_cand_changed(cand_changed),
       .o_pretrig     (pretrig)
   );
 
@@ -54,6 +57,7 @@ module tb_pattern;
       .i_cand        (cand),
       .i_cand_bxn    (cand_bxn),
       .i_cand_bx_free(cand_bx_free),
+      .i_cand_changed(cand_changed),
       .o_lct         (lct),
       .o_lct_bx_free (lct_bx_free),
       .o_lct_count   (lct_count)

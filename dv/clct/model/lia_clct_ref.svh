@@ -85,6 +85,9 @@ class lia_clct_ref;
   protected longint base_too_wide[NUM_STROBES];
   protected bit upset_flag;
 
+  // candidates cancelled by the previous BX's survivors in the first validation BX of new settings
+  longint look_back_after_change;
+
   function new(int num_cfebs = 7);
     if (num_cfebs < 1 || num_cfebs > MAX_CFEBS)
       $fatal(1, "cathode model built for %0d CFEBs", num_cfebs);
@@ -160,6 +163,7 @@ class lia_clct_ref;
     count_pretrig = 0;
     count_clct = 0;
     count_skipped = 0;
+    look_back_after_change = 0;
     count_upset = 0;
     count_automasked = 0;
     foreach (count_triads[f]) count_triads[f] = 0;

@@ -86,6 +86,7 @@
     // ghost cancellation against this BX and the survivors of the previous one
     for (int k = 0; k < MAX_HALF_STRIPS; k++) begin
       bit suppressed = 0;
+      bit by_previous = 0;
       survivor[k] = -1;
       if (rank[k] < 0) continue;
       for (int other = k - ghost; other <= k + ghost; other++) begin
@@ -93,8 +94,10 @@
         if (other != k && rank[other] >= 0 &&
             (rank[other] > rank[k] || (rank[other] == rank[k] && other > k)))
           suppressed = 1;
-        if (survivor_rank[other] >= 0 && survivor_rank[other] >= rank[k]) suppressed = 1;
+        if (survivor_rank[other] >= 0 && survivor_rank[other] >= rank[k]) by_previous = 1;
       end
+      if (by_previous && !suppressed && s.cfg != settings_at(v + 3).cfg) look_back_after_change++;
+      if (by_previous) suppressed = 1;
       if (!suppressed) survivor[k] = rank[k];
     end
     survivor_rank = survivor;

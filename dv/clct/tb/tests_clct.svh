@@ -1466,7 +1466,35 @@ task automatic test_clct_random();
               3'($urandom_range(4, 2))
               });
   end
+
+  // The ghost distance is raised to 7 for validation BX v, with a straight track validated in
+  // v - 1 and another 7 half-strips away validated in v, so that the look-back reaches across the
+  // change. Seven half-strips keep each track out of the other key's patterns.
+  calibrate_writes();
+  for (int i = 0; i < 4; i++) begin
+    longint at;
+    longint pair[2];
+    int key;
+    int cfebs[2];
+    write_reg(ADDR_TRIG_CTRL, {trig_ctrl[31:23], 3'($urandom_range(6, 0)), trig_ctrl[19:0]});
+    do begin
+      key = $urandom_range(NUM_HALF_STRIPS - 8, 0);
+      cfebs[0] = key / CFEB_HALF_STRIPS;
+      cfebs[1] = (key + 7) / CFEB_HALF_STRIPS;
+    end while (NUM_CFEBS > 1 && (cfebs[0] == off || cfebs[1] == off));
+    at = current_bx() + 220;
+    for (int t = 0; t < 2; t++) pair[t] = at - 5 + t - drift_delay() - aligned_bx(0, cfebs[t]);
+    fork
+      write_at(ADDR_TRIG_CTRL, {trig_ctrl[31:23], 3'd7, trig_ctrl[19:0]}, at);
+      for (int t = 0; t < 2; t++) begin
+        wait_until_bx(pair[t] - 5);
+        track_at(pair[t], key + 7 * t, 4);
+      end
+    join
+    wait_bx(20);
+  end
   drain();
+  $display("FIGURE clct_random_look_back_after_change %0d", sb.model.look_back_after_change);
   finish_test(1);
 endtask
 

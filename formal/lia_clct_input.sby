@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL lia_common_pkg.sv lia_clct_pkg.sv lia_sync.sv lia_tmr_copy.sv lia_tmr_reg.sv lia_input_automask.sv lia_clct_input_sample.sv lia_clct_triad.sv lia_clct_input_persist.sv lia_clct_input.sv lia_clct_input_check.sv --top lia_clct_input_check
+read_slang -DFORMAL lia_common_pkg.sv lia_clct_pkg.sv lia_sync.sv lia_tmr_copy.sv lia_tmr_reg.sv lia_input_automask.sv lia_clct_input_sample.sv lia_clct_triad.sv lia_clct_input_persist.sv lia_clct_input.sv lia_clct_triad_ref.sv lia_clct_input_check.sv --top lia_clct_input_check
 prep -top lia_clct_input_check
 
 [files]
@@ -19,4 +19,5 @@ prep -top lia_clct_input_check
 ../rtl/lia_clct_triad.sv
 ../rtl/lia_clct_input_persist.sv
 ../rtl/lia_clct_input.sv
+lia_clct_triad_ref.sv
 lia_clct_input_check.sv

@@ -34,12 +34,6 @@ module lia_clct_input_check
   localparam logic [2:0] CAUSE_PHASE = 3'd3;
   localparam logic [2:0] CAUSE_SEVERAL = 3'd4;
 
-  typedef enum logic [1:0] {
-    POSITION_FREE,
-    POSITION_STRIP,
-    POSITION_HALF_STRIP
-  } position_e;
-
   // time base
   logic [PHASE_W-1:0] phase_r;
   logic boundary;
@@ -242,79 +236,41 @@ module lia_clct_input_check
   // reference decoders, held from reset
   logic [CHECKED-1:0] ref_held_r;
   logic [CHECKED-1:0] ref_zero_r;
-  position_e [CHECKED-1:0] ref_position_r;
+  logic [CHECKED-1:0] ref_at_free_r;
+  logic [CHECKED-1:0] ref_at_strip_r;
+  logic [CHECKED-1:0] ref_at_half_strip_r;
   logic [CHECKED-1:0] ref_strip_r;
   logic [CHECKED-1:0] ref_emit_r;
   logic [CHECKED-1:0] ref_emit_strip_r;
   logic [CHECKED-1:0] ref_emit_half_strip_r;
   logic [CHECKED-1:0] ref_held;
-  logic [CHECKED-1:0] ref_zero;
   logic [CHECKED-1:0] ref_idle;
-  logic [CHECKED-1:0] ref_held_nxt;
-  logic [CHECKED-1:0] ref_zero_nxt;
-  position_e [CHECKED-1:0] ref_position_nxt;
-  logic [CHECKED-1:0] ref_emit;
+  logic [CHECKED-1:0] ref_released;
   logic [CHECKED-1:0] ref_reset_bit_free;
 
-  always_comb begin
-    for (int c = 0; c < CHECKED; c++) begin
-      ref_held[c] = hold || ref_held_r[c];
-      ref_zero[c] = !hold && ref_zero_r[c];
-      ref_idle[c] = !ref_held[c] && (ref_position_r[c] == POSITION_FREE);
-      ref_held_nxt[c] = ref_held[c];
-      ref_zero_nxt[c] = ref_zero[c];
-      ref_position_nxt[c] = hold ? POSITION_FREE : ref_position_r[c];
-      ref_emit[c] = 1'b0;
-      ref_reset_bit_free[c] = !ref_held[c] && !bits_real;
-
-      if (ref_held[c]) begin
-        // a reset bit neither counts as a zero nor ends a run of zeros
-        if (bits_real && bits[c]) begin
-          ref_zero_nxt[c] = 1'b0;
-        end else if (bits_real && ref_zero[c]) begin
-          ref_held_nxt[c] = 1'b0;
-          ref_zero_nxt[c] = 1'b0;
-        end else if (bits_real) begin
-          ref_zero_nxt[c] = 1'b1;
-        end
-      end else begin
-        case (ref_position_r[c])
-          POSITION_STRIP: ref_position_nxt[c] = POSITION_HALF_STRIP;
-          POSITION_HALF_STRIP: begin
-            ref_position_nxt[c] = POSITION_FREE;
-            ref_emit[c] = 1'b1;
-          end
-          default: ref_position_nxt[c] = bits[c] ? POSITION_STRIP : POSITION_FREE;
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ref_held_r <= '1;
-      ref_zero_r <= '0;
-      ref_position_r <= {CHECKED{POSITION_FREE}};
-      ref_strip_r <= '0;
-      ref_emit_r <= '0;
-      ref_emit_strip_r <= '0;
-      ref_emit_half_strip_r <= '0;
-    end else if (step) begin
-      ref_held_r <= ref_held_nxt;
-      ref_zero_r <= ref_zero_nxt;
-      ref_position_r <= ref_position_nxt;
-      ref_emit_r <= ref_emit;
-      for (int c = 0; c < CHECKED; c++) begin
-        if (!ref_held[c] && ref_position_r[c] == POSITION_STRIP) begin
-          ref_strip_r[c] <= bits[c];
-        end
-        if (ref_emit[c]) begin
-          ref_emit_strip_r[c] <= ref_strip_r[c];
-          ref_emit_half_strip_r[c] <= bits[c];
-        end
-      end
-    end
-  end
+  lia_clct_triad_ref #(
+      .WIDTH(CHECKED)
+  ) u_ref (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_step(step),
+      .i_hold(hold),
+      .i_bits(bits),
+      .i_real(bits_real),
+      .o_held_r(ref_held_r),
+      .o_zero_r(ref_zero_r),
+      .o_at_free_r(ref_at_free_r),
+      .o_at_strip_r(ref_at_strip_r),
+      .o_at_half_strip_r(ref_at_half_strip_r),
+      .o_strip_r(ref_strip_r),
+      .o_emit_r(ref_emit_r),
+      .o_emit_strip_r(ref_emit_strip_r),
+      .o_emit_half_strip_r(ref_emit_half_strip_r),
+      .o_held(ref_held),
+      .o_idle(ref_idle),
+      .o_released(ref_released),
+      .o_reset_bit_free(ref_reset_bit_free)
+  );
 
   // last three aligned bits read, newest in entry 0, with whether each was read held or idle
   logic [HISTORY-1:0][CHECKED-1:0] bits_history_r;
@@ -425,13 +381,12 @@ module lia_clct_input_check
       case (state[c])
         UNIT_HELD: state_match[c] = ref_held_r[c] && !ref_zero_r[c];
         UNIT_HELD_ZERO: state_match[c] = ref_held_r[c] && ref_zero_r[c] && real_history_r[0];
-        UNIT_START: state_match[c] = free[c] && ref_position_r[c] == POSITION_STRIP;
+        UNIT_START: state_match[c] = free[c] && ref_at_strip_r[c];
         UNIT_STRIP: begin
-          state_match[c] = free[c] && ref_position_r[c] == POSITION_HALF_STRIP
-              && strip[c] == ref_strip_r[c];
+          state_match[c] = free[c] && ref_at_half_strip_r[c] && strip[c] == ref_strip_r[c];
         end
-        UNIT_DONE: state_match[c] = free[c] && ref_position_r[c] == POSITION_FREE && ref_emit_r[c];
-        UNIT_IDLE: state_match[c] = free[c] && ref_position_r[c] == POSITION_FREE && !ref_emit_r[c];
+        UNIT_DONE: state_match[c] = free[c] && ref_at_free_r[c] && ref_emit_r[c];
+        UNIT_IDLE: state_match[c] = free[c] && ref_at_free_r[c] && !ref_emit_r[c];
         default: state_match[c] = 1'b0;
       endcase
     end
@@ -481,7 +436,7 @@ module lia_clct_input_check
     end
   end
 
-  assign release_hold = step ? (ref_held & ~ref_held_nxt) : '0;
+  assign release_hold = step ? ref_released : '0;
 
 `ifdef FORMAL
   logic started_r = 1'b0;

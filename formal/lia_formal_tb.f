@@ -22,6 +22,7 @@ lia_fast_strobe_check.sv
 lia_readout_link_check.sv
 lia_derand_queue_check.sv
 lia_tap_check.sv
+lia_clct_triad_ref.sv
 lia_clct_triad_check.sv
 lia_clct_drift_check.sv
 lia_clct_input_check.sv

@@ -36,7 +36,7 @@ module lia_tap_check
   logic        tdo;
   logic        tdo_en;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        wr_req;
+  logic [ 2:0] wr_req;
   logic [15:0] wr_addr;
   logic [31:0] wr_data;
   logic        rd_req;
@@ -251,8 +251,8 @@ module lia_tap_check
       end
       assert (u_dut.ir_r == ref_ir_r);
       assert (rd_addr == ref_address_r);
-      assert (wr_req == ref_wr_req_r);
-      if (wr_req) begin
+      assert (wr_req == {3{ref_wr_req_r}});
+      if (|wr_req) begin
         assert (wr_addr == ref_wr_addr_r && wr_data == ref_wr_data_r);
       end
     end
@@ -272,11 +272,11 @@ module lia_tap_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_addr == ref_address_r);
 
   a_write_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_req == ref_wr_req_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_req == {3{ref_wr_req_r}});
 
   a_write_contents :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_req |-> wr_addr == ref_wr_addr_r && wr_data == ref_wr_data_r);
+      |wr_req |-> wr_addr == ref_wr_addr_r && wr_data == ref_wr_data_r);
 `endif
 
 endmodule

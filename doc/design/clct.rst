@@ -205,12 +205,14 @@ Configuration
 
 ``lia_clct_cfg`` has the structure of the anode block's unit, described in "Configuration and monitoring".
 The TAP and the write hold are the common ``lia_cfg_access`` with ``LIA_CLCT_IDCODE``, and the upset
-detection and counter clears are the common ``lia_cfg_upset`` and ``lia_cfg_clear``. A committed write
-waits in the hold and is applied
-in phase 7, so the value is in effect from the next phase 0. Writes to COMMAND and AUTOMASK become one-cycle
-pulses in phase 0. The read multiplexer has two registered stages. The first selects one word in each area
-(control registers and CFEB settings, patterns, mask words, counters) and the second selects the area, so a
-read answers two cycles after its request.
+detection and counter clears are the common ``lia_cfg_upset`` and ``lia_cfg_clear``. The load enables of
+each copy, FAST_CTRL and ORBIT, the glitch and too-wide counters and the two read stages are the common
+``lia_cfg_write``, ``lia_cfg_fast_regs``, ``lia_cfg_strobe_counters`` and ``lia_cfg_read_stages``, shared
+with the correlator. A committed write waits in the hold and is applied in phase 7, so the value is in
+effect from the next phase 0. Writes to COMMAND and AUTOMASK become one-cycle pulses in phase 0. The read
+multiplexer has two registered stages. The first selects one word in each area (control registers and CFEB
+settings, patterns, mask words, counters) and the second selects the area, so a read answers two cycles
+after its request.
 
 Each RW word of the register bank is one ``lia_tmr_reg`` that stores only its defined fields.
 
@@ -242,7 +244,10 @@ The triplicated state is the register bank, the automatic mask bits, the write r
 pending flag of the write hold and, in ``lia_fast``, the phase counter, the BX counter, the resync candidate
 and the start flag. The free BX index and the L1A counter of
 ``lia_fast`` are not used by the cathode block and are removed by synthesis. Only the register bank counts
-its corrections.
+its corrections. Each copy of a triplicated register votes the three copies and loads on its own load
+enable, as in the anode block ("Configuration and monitoring", "Triplication and counters"), and each copy
+of the TAP's write request and of the pending flag drives the load enables of one copy of the register
+bank.
 
 Every register of the block has a synchronous reset, the data registers of the trigger path included. The
 synchronizers reset to zero, so the comparator lines, strobes and TAP pins are inactive in reset, and

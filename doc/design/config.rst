@@ -45,14 +45,39 @@ Writes and commands
 A committed Update-DR of WRITE sends one write request, which waits in ``lia_cfg_hold``. It is applied in
 phase 7, so that a triplicated register shows the new value from the start of phase 0. The request of the
 TAP and the pending flag of the hold are triplicated, because a single upset of either would replay the
-last write, which for a counter clear, a COMMAND or an AUTOMASK word repeats its effect. The address and
-data of a waiting write are single copies. In that cycle the
-addressed ``lia_tmr_reg`` loads all three copies, a counter write clears the counter, and a write to
-COMMAND or AUTOMASK is registered into a one-cycle pulse that is high in phase 0 (``o_cmd``, the upset flag
+last write, which for a counter clear, a COMMAND or an AUTOMASK word repeats its effect. Each copy of the
+request sets its own copy of the pending flag, and each copy of the flag gives its own apply strobe
+(``o_apply_copies``), which loads the matching copy of the addressed register. The address and data of a
+waiting write are single copies, and the voted apply strobe (``o_apply``) serves the counters and
+commands. In that cycle each copy of the addressed ``lia_tmr_reg`` loads, a counter write clears the
+counter, and a write to COMMAND or AUTOMASK is registered into a one-cycle pulse that is high in phase 0 (``o_cmd``, the upset flag
 clear and ``o_automask_clear``).
 
 Triplication and counters
 -------------------------
+
+A ``lia_tmr_reg`` holds three copies, each a ``lia_tmr_copy`` kept as its own module so that synthesis
+cannot merge them. Every copy votes the three copies itself and loads either its own next value or its
+own vote, on its own load enable. A transient on one voter, one load enable or one next value therefore
+reaches one copy, which the other two correct at the next edge. A separate output vote feeds the logic that
+reads the register and the mismatch flag. Of a configuration register, only the write address and write
+data reach all three copies.
+
+================  =========  ====================================================
+Port              Width      Use
+================  =========  ====================================================
+``i_load``        3          load enable of copy a, b and c (element 0, 1 and 2)
+``i_d``           3 x WIDTH  next value of each copy
+``o_q``           WIDTH      output vote, read by the rest of the design
+``o_vote``        3 x WIDTH  each copy's own vote
+``o_mismatch``    1          a copy differs from the output vote
+================  =========  ====================================================
+
+A register whose next value depends on its own value (the counters of ``lia_fast``, the event queue state,
+the window state of ``lia_match_copy``, the automatic mask bits) computes one next value and one load
+enable per copy from that copy's ``o_vote``. A configuration register takes the write data on all three
+copies. A register has four voters (one in each copy and the output vote) and no flops besides its three
+copies.
 
 Each RW register word is one ``lia_tmr_reg`` that stores only the defined fields, so the unused bits read
 zero without flops. The hot mask and injector pattern are one instance per 32-bit word and the phase delays

@@ -9,8 +9,9 @@ Time base
 ---------
 
 The phase counter runs 0 to 7 from the first cycle after reset. ``o_bx_free`` increments in the
-cycle after phase 7. Both counters are triplicated registers whose copies load the voted value plus
-one, so an upset is corrected in the next cycle. ``o_bx_strobe`` is a register set by reset and
+cycle after phase 7. Both counters are triplicated registers, and each copy loads its own vote plus
+one, so an upset is corrected in the next cycle. The free BX index and the start flag take the load
+enable of each copy from the matching copy's vote of the phase. ``o_bx_strobe`` is a register set by reset and
 loaded with the test for phase 7, so it is high in every cycle of phase 0 and during reset, and no
 voter lies between it and the port.
 
@@ -41,8 +42,9 @@ cycle   phase  step
 ======  =====  ==================================================================
 
 The wrapped increment of the BX counter, its comparison with the BXN offset, the two L1A
-increments and the candidate age tests are computed in phase 3 from the voted counters, so the
-copies of a triplicated counter never load from a single register. The phase 3 of BX 0 evaluates
+increments and the candidate age tests are computed in phase 3 once for each copy from that copy's own
+vote, and once from the output votes for the BX record, so a transient in this logic reaches one copy
+of a triplicated counter at most. The accepted strobes and the settings are single copies. The phase 3 of BX 0 evaluates
 no BX and is skipped by a triplicated start flag. The BX counter resets to 4095, whose wrapped
 increment is 0 for every orbit length.
 

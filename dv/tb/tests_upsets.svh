@@ -1,4 +1,4 @@
-// upset flag clear timing and resets of one clock edge
+// upset flag clear timing, resets of one clock edge and forced single copies
 
 localparam bit [31:0] IDCODE_VALUE = 32'h1A1C_7001;
 localparam bit [31:0] TRIG_CTRL_RESET = 32'h0002_4342;
@@ -204,6 +204,238 @@ task automatic test_reset_one_edge();
   finish_test(1, 1);
 endtask
 
+// a forced voter output or load enable of one copy, as seen in the cycles that follow
+typedef struct {
+  bit wrong;
+  bit held;
+  bit agree;
+} copy_force_t;
+
+// The voter output of one copy with one bit flipped (kind 0), or its load enable asserted (kind 1),
+// from a falling edge to the next, so that exactly one rising edge sees it. The output vote is
+// compared with an untouched copy until the copies are compared again one edge later.
+`define LIA_TB_COPY_FORCE(path, forced, other, width, kind, bit_index, cycle_var, result) \
+    begin \
+      upset_value = '0; \
+      upset_value[width-1:0] = path.forced.vote; \
+      upset_value[bit_index] ^= 1'b1; \
+      if ((kind) == 0) force path.forced.vote = upset_value[width-1:0]; \
+      else force path.forced.i_load = 1'b1; \
+      cycle_var = cycle + 1; \
+      #1; \
+      result.held = path.o_q === path.other.copy_r; \
+      @(negedge clk); \
+      release path.forced.vote; \
+      release path.forced.i_load; \
+      #1; \
+      result.wrong = path.forced.copy_r !== path.other.copy_r; \
+      result.held &= path.o_q === path.other.copy_r; \
+      @(negedge clk); \
+      result.held &= path.o_q === path.other.copy_r; \
+      result.agree = `LIA_TB_COPIES_AGREE(path); \
+    end
+
+`define LIA_TB_COPY_FORCE_ANY(path, width, copy, kind, bit_index, cycle_var, result) \
+    case (copy) \
+      0: `LIA_TB_COPY_FORCE(path, u_copy_a, u_copy_b, width, kind, bit_index, cycle_var, result) \
+      1: `LIA_TB_COPY_FORCE(path, u_copy_b, u_copy_c, width, kind, bit_index, cycle_var, result) \
+      default: \
+      `LIA_TB_COPY_FORCE(path, u_copy_c, u_copy_a, width, kind, bit_index, cycle_var, result) \
+    endcase
+
+function automatic void copy_force_check(copy_force_t result, string name, int copy, int kind,
+                                         int at);
+  string what = (kind == 0) ? "voter output" : "load enable";
+  check(result.wrong, $sformatf(
+        "%s copy %0d %s forced for the edge before cycle %0d left the copy unchanged",
+        name,
+        copy,
+        what,
+        at
+        ));
+  check(result.held, $sformatf(
+        "%s output vote moved after copy %0d %s was forced for the edge before cycle %0d",
+        name,
+        copy,
+        what,
+        at
+        ));
+  check(result.agree, $sformatf(
+        "%s copy %0d not corrected one edge after its %s was forced", name, copy, what));
+endfunction
+
+`define LIA_TB_FAST_AGREE \
+    (`LIA_TB_COPIES_AGREE(dut.u_fast.u_phase) && `LIA_TB_COPIES_AGREE(dut.u_fast.u_bx_free) && \
+     `LIA_TB_COPIES_AGREE(dut.u_fast.u_dating) && `LIA_TB_COPIES_AGREE(dut.u_fast.u_bxn) && \
+     `LIA_TB_COPIES_AGREE(dut.u_fast.u_l1a_count) && `LIA_TB_COPIES_AGREE(dut.u_fast.u_cand))
+
+// The voter output and the load enable of each copy of TRIG_CTRL and SCRATCH forced for one edge
+// under traffic. A forced load enable takes the held data of the last write, the zero of a counter
+// clear. Every correction is counted.
+task automatic test_cfg_tmr_vote_load();
+  bit [31:0] scratch = $urandom() | 32'h1;
+  bit [31:0] status;
+  bit [31:0] count;
+  int corrections = 0;
+  chamber.noise_on = 1;
+  write_reg(u_sb.regs.ADDR_SCRATCH, scratch);
+  clear_counters();
+  check(dut.u_cfg.u_access.o_apply_data === '0, $sformatf(
+        "held write data %08x after the counter clears", dut.u_cfg.u_access.o_apply_data));
+  traffic(40, 20, 8);
+
+  upsets_traffic_on = 1;
+  fork
+    upsets_traffic();
+    begin
+      for (int round = 0; round < 12; round++) begin
+        copy_force_t result;
+        int at;
+        int copy = round % 3;
+        int kind = (round / 2) % 2;
+        repeat ($urandom_range(60, 5)) @(negedge clk);
+        if (round % 2 == 0) begin
+          `LIA_TB_COPY_FORCE_ANY(dut.u_cfg.u_regs.u_trig_ctrl, 16, copy, kind,
+                                 $urandom_range(15, 0), at, result)
+          copy_force_check(result, "TRIG_CTRL", copy, kind, at);
+        end else begin
+          `LIA_TB_COPY_FORCE_ANY(dut.u_cfg.u_regs.u_scratch, 32, copy, kind, $urandom_range(31, 0),
+                                 at, result)
+          copy_force_check(result, "SCRATCH", copy, kind, at);
+        end
+        u_sb.upset_event(at, 1);
+        corrections++;
+      end
+      upsets_traffic_on = 0;
+    end
+  join
+  drain();
+  expect_config(u_sb.regs.ADDR_SCRATCH);
+  expect_config(u_sb.regs.ADDR_TRIG_CTRL);
+  expect_counter(u_sb.regs.ADDR_CNT_UPSET);
+  expect_counter(u_sb.regs.ADDR_CNT_L1A);
+  read_reg(u_sb.regs.ADDR_CNT_UPSET, count);
+  check(count === 32'(corrections), $sformatf(
+        "CNT_UPSET %0d after %0d corrections", count, corrections));
+  read_reg(u_sb.regs.ADDR_STATUS, status);
+  check(status[STATUS_UPSET] === 1'b1, $sformatf("STATUS %08x without the upset flag", status));
+  finish_test(1, 1);
+endtask
+
+// The voter output of each copy of the phase counter and the BX counter, and the load enable of
+// each copy of the BX counter, forced for one edge under traffic. The BX counter is forced outside
+// its loading phase, so that the forced copy takes a wrong value. Nothing is counted.
+task automatic test_cfg_tmr_control_vote_load();
+  localparam logic [2:0] DATE_PHASE = 3'd3;
+  bit [31:0] status;
+  chamber.noise_on = 1;
+  clear_counters();
+  traffic(40, 20, 8);
+
+  upsets_traffic_on = 1;
+  fork
+    upsets_traffic();
+    begin
+      for (int round = 0; round < 9; round++) begin
+        copy_force_t result;
+        int at;
+        int copy = round / 3;
+        int target = round % 3;
+        bit agree;
+        repeat ($urandom_range(60, 5)) @(negedge clk);
+        while (dut.u_fast.phase == DATE_PHASE) @(negedge clk);
+        if (target == 0) begin
+          `LIA_TB_COPY_FORCE_ANY(dut.u_fast.u_phase, 3, copy, 0, $urandom_range(2, 0), at, result)
+          agree = `LIA_TB_FAST_AGREE;
+          copy_force_check(result, "phase counter", copy, 0, at);
+        end else begin
+          `LIA_TB_COPY_FORCE_ANY(dut.u_fast.u_bxn, 12, copy, target - 1, $urandom_range(11, 0), at,
+                                 result)
+          agree = `LIA_TB_FAST_AGREE;
+          copy_force_check(result, "BX counter", copy, target - 1, at);
+        end
+        check(agree, $sformatf(
+              "fast control copies differ two edges after the force of cycle %0d", at - 1));
+      end
+      upsets_traffic_on = 0;
+    end
+  join
+  drain();
+  expect_counter(u_sb.regs.ADDR_CNT_UPSET);
+  expect_counter(u_sb.regs.ADDR_CNT_L1A);
+  read_reg(u_sb.regs.ADDR_STATUS, status);
+  check(status[STATUS_UPSET] === 1'b0, $sformatf(
+        "STATUS %08x has the upset flag after control forces", status));
+  finish_test(1, 1);
+endtask
+
+// one copy of the TAP write request or of the hold's pending flag flipped once it is high
+`define LIA_TB_FLIP_HIGH(path, copy, cycle_var) \
+    case (copy) \
+      0: begin \
+        wait (path.u_copy_a.copy_r === 1'b1); \
+        `LIA_TB_UPSET(path.u_copy_a.copy_r, 1, 0, cycle_var) \
+      end \
+      1: begin \
+        wait (path.u_copy_b.copy_r === 1'b1); \
+        `LIA_TB_UPSET(path.u_copy_b.copy_r, 1, 0, cycle_var) \
+      end \
+      default: begin \
+        wait (path.u_copy_c.copy_r === 1'b1); \
+        `LIA_TB_UPSET(path.u_copy_c.copy_r, 1, 0, cycle_var) \
+      end \
+    endcase
+
+// One copy of the TAP write request or of the write hold's pending flag flipped under traffic, either
+// while idle after a clear of CNT_L1A or while a write of SCRATCH is under way. No write may be lost or
+// replayed, which a second clear of CNT_L1A would show, and nothing is counted.
+task automatic test_cfg_tmr_write_request();
+  bit [31:0] status;
+  chamber.noise_on = 1;
+  clear_counters();
+  traffic(40, 20, 8);
+  for (int round = 0; round < 12; round++) begin
+    int at;
+    int copy = round % 3;
+    bit pending = (round / 3) % 2 == 1;
+    bit writing = round >= 6;
+    string name = pending ? "pending flag" : "write request";
+    if (writing) begin
+      bit [31:0] value = $urandom();
+      fork
+        write_reg(u_sb.regs.ADDR_SCRATCH, value);
+        if (pending) `LIA_TB_FLIP_HIGH(dut.u_cfg.u_access.u_hold.u_valid, copy, at)
+        else `LIA_TB_FLIP_HIGH(dut.u_cfg.u_access.u_tap.u_wr_req, copy, at)
+      join
+      expect_config(u_sb.regs.ADDR_SCRATCH);
+    end else begin
+      bit applied = 0;
+      u_jtag.reg_write(u_sb.regs.ADDR_CNT_L1A, '0);
+      traffic(4, 20, 30);
+      if (pending) `LIA_TB_UPSET_ANY(dut.u_cfg.u_access.u_hold.u_valid, 1, copy, 0, at)
+      else `LIA_TB_UPSET_ANY(dut.u_cfg.u_access.u_tap.u_wr_req, 1, copy, 0, at)
+      repeat (24) begin
+        @(negedge clk);
+        applied |= dut.u_cfg.u_access.o_apply !== 1'b0;
+        applied |= dut.u_cfg.u_access.o_apply_copies !== 3'b000;
+      end
+      check(!applied, $sformatf(
+            "write applied after %s copy %0d was set in cycle %0d", name, copy, at));
+    end
+    check(`LIA_TB_COPIES_AGREE(dut.u_cfg.u_access.u_tap.u_wr_req) &&
+          `LIA_TB_COPIES_AGREE(dut.u_cfg.u_access.u_hold.u_valid), $sformatf(
+          "%s copies differ after the flip of copy %0d in cycle %0d", name, copy, at));
+    traffic($urandom_range(20, 4), 20, 8);
+  end
+  drain();
+  expect_counter(u_sb.regs.ADDR_CNT_UPSET);
+  expect_counter(u_sb.regs.ADDR_CNT_L1A);
+  read_reg(u_sb.regs.ADDR_STATUS, status);
+  check(status[STATUS_UPSET] === 1'b0, $sformatf(
+        "STATUS %08x has the upset flag after write request flips", status));
+  finish_test(1, 1);
+endtask
+
 task automatic upsets_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -214,6 +446,18 @@ task automatic upsets_test(string name, output bit handled);
     "reset_one_edge":
     fork
       test_reset_one_edge();
+    join
+    "cfg_tmr_vote_load":
+    fork
+      test_cfg_tmr_vote_load();
+    join
+    "cfg_tmr_control_vote_load":
+    fork
+      test_cfg_tmr_control_vote_load();
+    join
+    "cfg_tmr_write_request":
+    fork
+      test_cfg_tmr_write_request();
     join
     default: handled = 0;
   endcase

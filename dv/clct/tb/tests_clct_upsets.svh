@@ -1,4 +1,4 @@
-// upset flag clear timing and resets of one clock edge
+// upset flag clear timing, resets of one clock edge and forced single copies
 
 localparam int CLCT_STATUS_UPSET = 1;
 localparam int CLCT_COMMAND_CLEAR_UPSET = 0;
@@ -38,7 +38,7 @@ task automatic upsets_flip(int unit, longint target, output int at);
   case (unit)
     0: `LIA_CLCT_TB_UPSET_ANY_COPY(dut.u_cfg.u_regs.u_scratch, copy, bit_index, at)
     1: `LIA_CLCT_TB_UPSET_ANY_COPY(dut.u_cfg.u_regs.u_trig_ctrl, copy, bit_index, at)
-    default: `LIA_CLCT_TB_UPSET_ANY_COPY(dut.u_cfg.u_regs.u_orbit, copy, bit_index, at)
+    default: `LIA_CLCT_TB_UPSET_ANY_COPY(dut.u_cfg.u_regs.u_fast.u_orbit, copy, bit_index, at)
   endcase
   sb.upsets(1);
   check(at == target, $sformatf("upset in cycle %0d, aimed at %0d", at, target));
@@ -180,6 +180,244 @@ task automatic test_clct_reset_one_edge();
   finish_test(1);
 endtask
 
+// a forced voter output or load enable of one copy, as seen in the cycles that follow
+typedef struct {
+  bit wrong;
+  bit held;
+  bit agree;
+} upsets_force_t;
+
+`define LIA_CLCT_TB_COPIES_AGREE(path) \
+    (path.u_copy_a.copy_r === path.u_copy_b.copy_r && path.u_copy_b.copy_r === path.u_copy_c.copy_r)
+
+// The voter output of one copy with one bit flipped (kind 0), or its load enable asserted (kind 1),
+// from a falling edge to the next, so that exactly one rising edge sees it. The output vote is
+// compared with an untouched copy until the copies are compared again one edge later.
+`define LIA_CLCT_TB_COPY_FORCE(path, forced, other, width, kind, bit_index, result) \
+    begin \
+      upsets_value = '0; \
+      upsets_value[width-1:0] = path.forced.vote; \
+      upsets_value[bit_index] ^= 1'b1; \
+      if ((kind) == 0) force path.forced.vote = upsets_value[width-1:0]; \
+      else force path.forced.i_load = 1'b1; \
+      #1; \
+      result.held = path.o_q === path.other.copy_r; \
+      @(negedge clk); \
+      release path.forced.vote; \
+      release path.forced.i_load; \
+      #1; \
+      result.wrong = path.forced.copy_r !== path.other.copy_r; \
+      result.held &= path.o_q === path.other.copy_r; \
+      @(negedge clk); \
+      result.held &= path.o_q === path.other.copy_r; \
+      result.agree = `LIA_CLCT_TB_COPIES_AGREE(path); \
+    end
+
+`define LIA_CLCT_TB_COPY_FORCE_ANY(path, width, copy, kind, bit_index, result) \
+    case (copy) \
+      0: `LIA_CLCT_TB_COPY_FORCE(path, u_copy_a, u_copy_b, width, kind, bit_index, result) \
+      1: `LIA_CLCT_TB_COPY_FORCE(path, u_copy_b, u_copy_c, width, kind, bit_index, result) \
+      default: `LIA_CLCT_TB_COPY_FORCE(path, u_copy_c, u_copy_a, width, kind, bit_index, result) \
+    endcase
+
+function automatic void upsets_force_check(upsets_force_t result, string name, int copy, int kind);
+  string what = (kind == 0) ? "voter output" : "load enable";
+  check(result.wrong, $sformatf(
+        "%s copy %0d %s forced for one edge left the copy unchanged", name, copy, what));
+  check(result.held, $sformatf(
+        "%s output vote moved after copy %0d %s was forced for one edge", name, copy, what));
+  check(result.agree, $sformatf(
+        "%s copy %0d not corrected one edge after its %s was forced", name, copy, what));
+endfunction
+
+`define LIA_CLCT_TB_FAST_AGREE \
+    (`LIA_CLCT_TB_COPIES_AGREE(dut.u_fast.u_phase) && \
+     `LIA_CLCT_TB_COPIES_AGREE(dut.u_fast.u_bx_free) && \
+     `LIA_CLCT_TB_COPIES_AGREE(dut.u_fast.u_dating) && \
+     `LIA_CLCT_TB_COPIES_AGREE(dut.u_fast.u_bxn) && \
+     `LIA_CLCT_TB_COPIES_AGREE(dut.u_fast.u_l1a_count) && \
+     `LIA_CLCT_TB_COPIES_AGREE(dut.u_fast.u_cand))
+
+// The voter output and the load enable of each copy of TRIG_CTRL and SCRATCH forced for one edge
+// under traffic. A forced load enable takes the held data of the last write, the zero of the
+// CNT_UPSET clear. Every correction is counted.
+task automatic test_clct_tmr_vote_load();
+  bit [31:0] status;
+  int corrections = 0;
+  chamber.noise_per_million = 1000;
+  chamber.noise_on = 1;
+  write_reg(ADDR_SCRATCH, $urandom() | 32'h1);
+  write_reg(ADDR_CNT_UPSET, '0);
+  check(dut.u_cfg.u_access.o_apply_data === '0, $sformatf(
+        "held write data %08x after the CNT_UPSET clear", dut.u_cfg.u_access.o_apply_data));
+  traffic(40, 25);
+
+  upsets_traffic_on = 1;
+  fork
+    upsets_traffic();
+    begin
+      for (int round = 0; round < 12; round++) begin
+        upsets_force_t result;
+        int copy = round % 3;
+        int kind = (round / 2) % 2;
+        repeat ($urandom_range(60, 5)) @(negedge clk);
+        if (round % 2 == 0) begin
+          `LIA_CLCT_TB_COPY_FORCE_ANY(
+              dut.u_cfg.u_regs.u_trig_ctrl, $bits(dut.u_cfg.u_regs.u_trig_ctrl.o_q), copy, kind,
+              $urandom_range($bits(dut.u_cfg.u_regs.u_trig_ctrl.o_q) - 1, 0), result)
+          upsets_force_check(result, "TRIG_CTRL", copy, kind);
+        end else begin
+          `LIA_CLCT_TB_COPY_FORCE_ANY(dut.u_cfg.u_regs.u_scratch, 32, copy, kind, $urandom_range(
+                                      31, 0), result)
+          upsets_force_check(result, "SCRATCH", copy, kind);
+        end
+        sb.upsets(1);
+        corrections++;
+      end
+      upsets_traffic_on = 0;
+    end
+  join
+  drain();
+  expect_reg(ADDR_SCRATCH);
+  expect_reg(ADDR_TRIG_CTRL);
+  expect_reg(ADDR_CNT_UPSET);
+  read_reg(ADDR_CNT_UPSET, status);
+  check(status === 32'(corrections), $sformatf(
+        "CNT_UPSET %0d after %0d corrections", status, corrections));
+  expect_reg(ADDR_STATUS);
+  read_reg(ADDR_STATUS, status);
+  check(status[CLCT_STATUS_UPSET] === 1'b1, $sformatf("STATUS %08x without the upset flag", status
+        ));
+  finish_test(1);
+endtask
+
+// The voter output of each copy of the phase counter and the BX counter, and the load enable of
+// each copy of the BX counter, forced for one edge under traffic. The BX counter is forced outside
+// its loading phase, so that the forced copy takes a wrong value. Nothing is counted.
+task automatic test_clct_tmr_control_vote_load();
+  localparam logic [2:0] DATE_PHASE = 3'd3;
+  bit [31:0] status;
+  chamber.noise_per_million = 1000;
+  chamber.noise_on = 1;
+  write_reg(ADDR_CNT_UPSET, '0);
+  traffic(40, 25);
+
+  upsets_traffic_on = 1;
+  fork
+    upsets_traffic();
+    begin
+      for (int round = 0; round < 9; round++) begin
+        upsets_force_t result;
+        int copy = round / 3;
+        int target = round % 3;
+        bit agree;
+        repeat ($urandom_range(60, 5)) @(negedge clk);
+        while (dut.u_fast.phase == DATE_PHASE) @(negedge clk);
+        if (target == 0) begin
+          `LIA_CLCT_TB_COPY_FORCE_ANY(dut.u_fast.u_phase, 3, copy, 0, $urandom_range(2, 0), result)
+          agree = `LIA_CLCT_TB_FAST_AGREE;
+          upsets_force_check(result, "phase counter", copy, 0);
+        end else begin
+          `LIA_CLCT_TB_COPY_FORCE_ANY(dut.u_fast.u_bxn, 12, copy, target - 1, $urandom_range(11, 0),
+                                      result)
+          agree = `LIA_CLCT_TB_FAST_AGREE;
+          upsets_force_check(result, "BX counter", copy, target - 1);
+        end
+        check(agree, $sformatf(
+              "fast control copies differ two edges after a force of copy %0d", copy));
+      end
+      upsets_traffic_on = 0;
+    end
+  join
+  drain();
+  expect_reg(ADDR_CNT_UPSET);
+  expect_reg(ADDR_STATUS);
+  read_reg(ADDR_STATUS, status);
+  check(status[CLCT_STATUS_UPSET] === 1'b0, $sformatf(
+        "STATUS %08x has the upset flag after control forces", status));
+  finish_test(1);
+endtask
+
+// one copy of the TAP write request or of the hold's pending flag flipped once it is high
+`define LIA_CLCT_TB_FLIP_HIGH(path, copy, cycle_var) \
+    case (copy) \
+      0: begin \
+        wait (path.u_copy_a.copy_r === 1'b1); \
+        `LIA_CLCT_TB_UPSET_COPY(path.u_copy_a.copy_r, 0, cycle_var) \
+      end \
+      1: begin \
+        wait (path.u_copy_b.copy_r === 1'b1); \
+        `LIA_CLCT_TB_UPSET_COPY(path.u_copy_b.copy_r, 0, cycle_var) \
+      end \
+      default: begin \
+        wait (path.u_copy_c.copy_r === 1'b1); \
+        `LIA_CLCT_TB_UPSET_COPY(path.u_copy_c.copy_r, 0, cycle_var) \
+      end \
+    endcase
+
+// One copy of the TAP write request or of the write hold's pending flag flipped under traffic, either
+// while idle after a clear of CNT_PRETRIG or while a write of SCRATCH is under way. No write may be
+// lost or replayed, which a second clear of CNT_PRETRIG would show, and nothing is counted.
+task automatic test_clct_tmr_write_request();
+  bit [31:0] status;
+  chamber.noise_per_million = 1000;
+  chamber.noise_on = 1;
+  write_reg(ADDR_CNT_UPSET, '0);
+  traffic(40, 25);
+  for (int round = 0; round < 12; round++) begin
+    int at;
+    int copy = round % 3;
+    bit pending = (round / 3) % 2 == 1;
+    bit writing = round >= 6;
+    string name = pending ? "pending flag" : "write request";
+    if (writing) begin
+      bit [31:0] value = $urandom();
+      fork
+        write_reg(ADDR_SCRATCH, value);
+        if (pending) `LIA_CLCT_TB_FLIP_HIGH(dut.u_cfg.u_access.u_hold.u_valid, copy, at)
+        else `LIA_CLCT_TB_FLIP_HIGH(dut.u_cfg.u_access.u_tap.u_wr_req, copy, at)
+      join
+      expect_reg(ADDR_SCRATCH);
+      read_reg(ADDR_SCRATCH, status);
+      check(status === value, $sformatf(
+            "SCRATCH %08x after a write of %08x met a flip of %s copy %0d in cycle %0d",
+            status,
+            value,
+            name,
+            copy,
+            at
+            ));
+    end else begin
+      bit applied = 0;
+      write_reg(ADDR_CNT_PRETRIG, '0);
+      traffic(4, 60);
+      if (pending) `LIA_CLCT_TB_UPSET_ANY_COPY(dut.u_cfg.u_access.u_hold.u_valid, copy, 0, at)
+      else `LIA_CLCT_TB_UPSET_ANY_COPY(dut.u_cfg.u_access.u_tap.u_wr_req, copy, 0, at)
+      repeat (24) begin
+        @(negedge clk);
+        applied |= dut.u_cfg.u_access.o_apply !== 1'b0;
+        applied |= dut.u_cfg.u_access.o_apply_copies !== 3'b000;
+      end
+      check(!applied, $sformatf(
+            "write applied after %s copy %0d was set in cycle %0d", name, copy, at));
+      traffic(4, 60);
+      expect_reg(ADDR_CNT_PRETRIG);
+    end
+    check(`LIA_CLCT_TB_COPIES_AGREE(dut.u_cfg.u_access.u_tap.u_wr_req) &&
+          `LIA_CLCT_TB_COPIES_AGREE(dut.u_cfg.u_access.u_hold.u_valid), $sformatf(
+          "%s copies differ after the flip of copy %0d in cycle %0d", name, copy, at));
+    traffic($urandom_range(20, 4), 25);
+  end
+  drain();
+  expect_reg(ADDR_CNT_UPSET);
+  expect_reg(ADDR_CNT_PRETRIG);
+  expect_reg(ADDR_STATUS);
+  read_reg(ADDR_STATUS, status);
+  check(status[CLCT_STATUS_UPSET] === 1'b0, $sformatf(
+        "STATUS %08x has the upset flag after write request flips", status));
+  finish_test(1);
+endtask
+
 task automatic clct_upsets_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -190,6 +428,18 @@ task automatic clct_upsets_test(string name, output bit handled);
     "clct_reset_one_edge":
     fork
       test_clct_reset_one_edge();
+    join
+    "clct_tmr_vote_load":
+    fork
+      test_clct_tmr_vote_load();
+    join
+    "clct_tmr_control_vote_load":
+    fork
+      test_clct_tmr_control_vote_load();
+    join
+    "clct_tmr_write_request":
+    fork
+      test_clct_tmr_write_request();
     join
     default: handled = 0;
   endcase

@@ -1,0 +1,97 @@
+  // a change of any of these settings flushes the segments taken before it
+  static function bit flush_needed(lia_corr_ref_settings_t earlier, lia_corr_ref_settings_t later);
+    for (int n = 0; n < NUM_INPUTS; n++) begin
+      if (earlier.cfg.inputs[n].sample_phase != later.cfg.inputs[n].sample_phase) return 1;
+      if (earlier.cfg.inputs[n].bx_delay != later.cfg.inputs[n].bx_delay) return 1;
+      if (earlier.cfg.inputs[n].enable != later.cfg.inputs[n].enable) return 1;
+    end
+    return earlier.cfg.match != later.cfg.match;
+  endfunction
+
+  function bit alct_malformed(alct_t alct);
+    return int'(alct.key) >= num_wire_groups;
+  endfunction
+
+  function bit clct_malformed(clct_t clct);
+    return int'(clct.key) >= num_half_strips || clct.pattern > MAX_CLCT_PATTERN ||
+        clct.layers == 0 || clct.layers > MAX_CLCT_LAYERS;
+  endfunction
+
+  // capture BX m of input n, in BX m + 1 with the settings in effect then
+  protected function void capture(int n, longint m, inout bit set, inout bit format_set);
+    input_cfg_t c = settings.cfg.inputs[n];
+    longint sample = 8 * m + longint'(c.sample_phase);
+    bit [PIN_W-1:0] word = pin(n, sample);
+    longint aligned = m + longint'(c.bx_delay);
+    int delivered = 0;
+    bit [SEG_BXN_W-1:0] expected_bxn = '0;
+    bit check_bxn;
+
+    if (!c.enable) return;
+    if (word != pin(n, sample - 1)) begin
+      count_capture_error[n]++;
+      set  = 1;
+      word = '0;
+    end
+
+    check_bxn = c.bxn_check && m >= longint'(c.bxn_diff);
+    if (check_bxn) expected_bxn = SEG_BXN_W'(bxn_of(m - longint'(c.bxn_diff)));
+
+    if (n == INPUT_ALCT) begin
+      alct_word_t segments = word[ALCT_WORD_W-1:0];
+      alct_t slots[SEGMENTS_PER_BX] = '{segments.alct0, segments.alct1};
+      alct_pair_t pair;
+      pair.count = 0;
+      foreach (slots[i]) begin
+        if (!slots[i].valid) continue;
+        if (alct_malformed(slots[i])) begin
+          count_format_error[n]++;
+          format_set = 1;
+          continue;
+        end
+        if (check_bxn && slots[i].bxn != expected_bxn) begin
+          count_bxn_error[n]++;
+          set = 1;
+        end
+        pair.seg[pair.count] = slots[i];
+        pair.free[pair.count] = 1;
+        pair.count++;
+      end
+      delivered = pair.count;
+      if (pair.count > 0) alcts_of[aligned] = pair;
+    end else begin
+      clct_word_t segments = word;
+      clct_t slots[SEGMENTS_PER_BX] = '{segments.clct0, segments.clct1};
+      clct_pair_t pair;
+      pair.count = 0;
+      foreach (slots[i]) begin
+        if (!slots[i].valid) continue;
+        if (clct_malformed(slots[i])) begin
+          count_format_error[n]++;
+          format_set = 1;
+          continue;
+        end
+        if (check_bxn && slots[i].bxn != expected_bxn) begin
+          count_bxn_error[n]++;
+          set = 1;
+        end
+        pair.seg[pair.count] = slots[i];
+        pair.count++;
+      end
+      delivered = pair.count;
+      if (pair.count > 0) clcts_of[aligned] = pair;
+    end
+    count_segments_in[n] += longint'(delivered);
+  endfunction
+
+  // everything delivered before the change leaves: waiting segments are flushed, formed LCTs lost
+  protected function void flush();
+    flushes++;
+    foreach (clcts_of[t]) count_flushed += longint'(clcts_of[t].count);
+    foreach (alcts_of[s])
+    for (int i = 0; i < alcts_of[s].count; i++) if (alcts_of[s].free[i]) count_flushed++;
+    foreach (clct_lcts_of[t]) count_lost += longint'(clct_lcts_of[t].count);
+    clcts_of.delete();
+    alcts_of.delete();
+    clct_lcts_of.delete();
+  endfunction

@@ -205,7 +205,7 @@ free after the CLCTs of aligned BX ``s + h`` have been matched is an ALCT-only L
 The rule gives the invariant of the block. Every delivered CLCT is in exactly one LCT, or is counted as
 unmatched, or is counted as flushed ("Changes of setting"). Every delivered ALCT is taken by at most one
 CLCT's search and is in an LCT (taken or ALCT-only), or is counted as unmatched, or is counted as flushed.
-An LCT can still be lost in the merge, where it is counted.
+An LCT formed before a change of setting can still be lost to it, where it is counted.
 
 Quality
 ~~~~~~~
@@ -231,10 +231,13 @@ Quality
 Merge
 ~~~~~
 
-The LCTs of aligned BX ``t`` are the LCTs of the CLCTs of ``t`` (matched or CLCT-only) and the ALCT-only
-LCTs of the ALCTs of ``t``. Of these, at most four, the two with the highest quality are sent as ``lct0``
-(the better) and ``lct1``. Ties go in the order: the LCT of ``clct0``, of ``clct1``, the ALCT-only LCT of
-slot 0, of slot 1. Every further LCT is lost and counted in ``CNT_LCT_LOST``.
+The LCTs of aligned BX ``t`` are the LCTs of the CLCTs of ``t`` (matched or CLCT-only) and the ALCT-only LCTs
+of the ALCTs of ``t``. Of these, at most four, the two with the highest quality are sent as ``lct0`` (the
+better) and ``lct1``. Ties go in the order: the LCT of ``clct0``, of ``clct1``, the ALCT-only LCT of slot 0,
+of slot 1. Every further LCT would be lost and counted in ``CNT_LCT_LOST``. Note that this cannot happen: a
+CLCT searches the ALCTs of its own BX first, so an ALCT of aligned BX ``t`` is still free after the CLCTs of
+``t`` have been matched only when each of them took another ALCT of ``t``, and at most two LCTs of one aligned
+BX are ever formed. ``CNT_LCT_LOST`` therefore counts the LCTs lost to a change of setting.
 
 LCT word
 ~~~~~~~~
@@ -452,7 +455,7 @@ ignore writes. RW registers are triplicated and reset to the values shown.
    * - 0x0307
      - CNT_LCT_LOST
      - RO, WC
-     - LCTs lost in the merge or to a change of setting
+     - LCTs lost to a change of setting (or in the merge, which cannot happen)
    * - 0x0308
      - CNT_FLUSHED
      - RO, WC
@@ -490,12 +493,16 @@ ignore writes. RW registers are triplicated and reset to the values shown.
      - RO, WC
      - transitions of input ``n`` at sample phase ``q``
 
-The input index ``n`` is 0 for the ALCT input and 1 for the CLCT input. The strobe index ``i`` is 0 for BX0,
-1 for BC reset and 3 for resync, as in the anode block, and indices 2 and 4 read as zero. The counters are 32
+The input index ``n`` is 0 for the ALCT input and 1 for the CLCT input. The strobe index ``i`` is 0 for BX0, 1
+for BC reset and 3 for resync, as in the anode block, and indices 2 and 4 read as zero. The counters are 32
 bits and saturate. A write of any value clears a counter, and a clear wins over an increment in the same
-cycle. The LCT counters count the valid LCTs on ``o_lct`` by kind, so a ``clct1`` that shares the ALCT of
-``clct0`` counts as a matched LCT. A register is read as it stands when the read is captured, so a counter
-read under traffic may be a few BX behind. The register header ``sw/lia_corr_regs.h`` lists the same
+cycle. A counter write in effect from BX ``c`` removes the counts dated to BX ``c - 1`` and earlier and keeps
+those dated to BX ``c`` and later, with the dating of "Latency" and "Sync error flag". For the transition,
+glitch and too-wide counters the boundary is pin sample ``8 c``: a transition of sample ``t``, or a glitch or
+too-wide pulse decided at sample ``t``, is removed for ``t < 8 c`` and kept otherwise. For ``CNT_UPSET`` it is
+cycle ``8 c`` alike. The LCT counters count the valid LCTs on ``o_lct`` by kind, so a ``clct1`` that shares
+the ALCT of ``clct0`` counts as a matched LCT. A register is read as it stands when the read is captured, so a
+counter read under traffic may be a few BX behind. The register header ``sw/lia_corr_regs.h`` lists the same
 addresses and fields for software.
 
 Resets
@@ -541,5 +548,6 @@ Requests that meet
      - The CLCT of the earlier aligned BX takes it.
    * - An ALCT leaves the window in the BX in which the last CLCTs that may take it are matched
      - The match acts first. The ALCT is an ALCT-only LCT or unmatched only when those CLCTs leave it free.
-   * - More than two LCTs of one aligned BX
-     - The two of highest quality are sent, in the tie order of "Merge", and the rest are counted as lost.
+   * - Two LCTs of one aligned BX in the wrong order, such as a ``clct1`` match of higher quality than the
+       ``clct0`` match
+     - The LCT of higher quality is ``lct0``, with the tie order of "Merge".

@@ -178,6 +178,75 @@ fourth finding, CR-4, came up while the decoder was specified.
      - A phase change holds the decoders from aligned bit k + D, the first bit taken with the new phase.
      - ``tb_clct clct_cr1_delay``, ``tb_clct_input settings``; the formal proof of the cathode input unit
 
+Correlator
+----------
+
+The plan of the correlator was reviewed in the same way by reviewers who saw the requirements, the plans
+of the anode and cathode blocks and the correlator plan. The findings XR-1 to XR-5 below were fixed in the
+plan before the specification was written. XR-6 came up while the tests were written from the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - XR-1
+     - A track at BX 100 whose ALCT pre-triggers one BX late is aligned one BX after its CLCT. The CLCT of
+       100 takes it from window BX 101, and the LCT sent for aligned BX 100 carried the ALCT's BXN 101,
+       while the CLCT-only and ALCT-only LCTs of the same word carried 100. About 1% of LCTs were
+       mis-dated with no flag.
+     - high
+     - Every LCT of aligned BX t carries the BXN of t: the CLCT's for matched and CLCT-only LCTs, the
+       ALCT's for ALCT-only ones.
+     - ``tb_corr corr_late_alct``; the model checks the BXN of every LCT in every test
+   * - XR-2
+     - A sample phase change on the ALCT input cleared the ALCT delay, the window and the delayed CLCTs,
+       but not the CLCT delay. A CLCT taken before the change then took the ALCT of another track taken
+       after it and sent one track's wire group with the other's half-strip, and the second track's CLCT
+       found its ALCT used.
+     - medium
+     - Any change of sample phase, BX delay, enable, half-width or only-enable flushes everything taken
+       before it on both inputs, counting each flushed segment once. LCTs are then formed as if nothing
+       had been taken before the change.
+     - ``tb_corr corr_changes_inputs``, ``corr_changes_match``, ``corr_random_changes``
+   * - XR-3
+     - ``alct0`` is malformed (key 115) and dropped, ``alct1`` is well formed. The pairing read ``alct0``
+       as absent and gave either a valid LCT with wire key 0 or a CLCT in no LCT and not counted.
+     - medium
+     - After the check each pair is compacted, so slot 1 is valid only when slot 0 is, with an assertion.
+     - ``tb_corr corr_malformed_first``, ``tb_corr_input random``
+   * - XR-4
+     - ALCTs P and Q in BX t, only P's CLCT in t and Q's CLCT one BX late. The pair rule sent a ghost Q+P
+       and marked the whole ALCT pair used, so Q's own CLCT found nothing and Q's LCT was never formed.
+     - low
+     - A used flag per ALCT. Each CLCT searches in turn, ``clct0`` first, and takes the first free ALCT in
+       window order. Only a ``clct1`` that finds none shares the ALCT of ``clct0``.
+     - ``tb_corr corr_p_and_q``, ``corr_shared_alct``; assertion ``a_taken_once`` in the match unit
+   * - XR-5
+     - A BC reset at BX r after BXN 999: an ALCT pre-triggered at r - 2 carries 7, and the expected value
+       computed modulo the orbit from the reset counter gave 10, a false mismatch that set the sticky sync
+       error flag. The modulo also failed for an orbit shorter than the expected difference.
+     - low
+     - A 64-BX history of the low five bits of the block's own BX counter. A segment is compared with the
+       entry of its capture BX minus the expected difference, and the check is off until the history
+       covers that BX after a reset.
+     - ``tb_corr corr_bxn_resync``, ``tb_corr_input random``
+   * - XR-6
+     - The plan's corner case of more than two LCTs of one aligned BX cannot be built. A CLCT searches the
+       ALCTs of its own BX first, so an ALCT of BX t is still free after the match of BX t only when every
+       CLCT of t took another ALCT of t, and at most two LCTs of one aligned BX are ever formed. A count of
+       LCTs lost in the merge would never move.
+     - low
+     - The specification states it. The merge ranks the two LCTs without a loss count, an assertion checks
+       that no aligned BX has more than two, and ``CNT_LCT_LOST`` counts the LCTs lost to a change of
+       setting.
+     - assertion ``a_two_candidates`` in every ``tb_corr`` run; ``tb_corr corr_many_candidates``
+
 RTL review findings
 -------------------
 

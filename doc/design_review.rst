@@ -253,7 +253,9 @@ RTL review findings
 A review of the cathode RTL against its specification found the faults below in units that both blocks
 share. Each was fixed in the design. The tests of RV-1 and RV-3 fail on the old design. RV-2, RV-4 and
 RV-5 change the structure, not the waveforms, so their tests check that the fixed design keeps its
-behaviour, and the upset they guard against was shown only on the unit alone.
+behaviour, and the upset they guard against was shown only on the unit alone. A later review of the
+released RTL found RV-6, whose tests force the node in one copy and check that the other two outvote it,
+and runs on new seeds found RV-7, whose seed fails on the old design.
 
 .. list-table::
    :header-rows: 1
@@ -283,3 +285,18 @@ behaviour, and the upset they guard against was shown only on the unit alone.
      - ``o_bx_strobe`` left the fast control unit from a decoder of the voted phase. It now comes from a
        flop.
      - every top-level test (the scoreboards check ``o_bx_strobe`` in every cycle)
+   * - RV-6
+     - The vote and the load multiplexer of a triplicated register were formed once and fed all three
+       copies, so a transient on that node at a clock edge wrote one wrong value into every copy, which
+       scrubbing could not correct. Each copy now votes the three copies itself and loads its own next
+       value on its own load enable, taken from its own copy of the write request. Counters and pointers
+       form their next value per copy.
+     - ``tb_alct cfg_tmr_vote_load``, ``cfg_tmr_control_vote_load``, ``cfg_tmr_write_request``, the same
+       three ``clct_`` tests in ``tb_clct``; ``make formal`` (triplicated register proof)
+   * - RV-7
+     - After a change of trigger settings the anode's ghost cancellation compared the first pre-triggers
+       of the new settings with survivors of the last BX of the old ones, which the specification leaves
+       free, so the design and the model disagreed (``cfg_change_trigger`` at seed 239). Candidates
+       pre-triggered in the first BX of new settings now skip the look-back, in the specification, the
+       model and the design.
+     - ``tb_alct cfg_change_trigger`` at seed 1, and at seeds 205 and 239 at two slices

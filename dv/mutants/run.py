@@ -12,11 +12,18 @@ import os
 import re
 import shutil
 import sys
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-from run_tests import known_reason, read_known, read_list, run_one  # noqa: E402
+from run_tests import (  # noqa: E402
+    DURATIONS, PriorityPool, known_reason, read_durations, read_known, read_list, read_results, run_key, run_one,
+    source_digest,
+)
 
 TEST_LINE = re.compile(r"^TEST \S+ (PASSED|FAILED)", re.M)
+TIMED_OUT = "wall-clock limit of"
+FOLLOWERS = 2
+FOLLOWER_PRIORITY = 1e9
 
 
 def read_table(path):
@@ -69,17 +76,15 @@ def prepare(row, root, build):
 
 
 def run_in(copy, template, filelists, duts, run, timeout):
+    """Runs one test in a copy. Gives its status and whether the test ran to a result line, which a
+    copy that does not build or a run stopped at its wall-clock limit never does."""
     top_name, test, seed, args = run
-    cwd = os.getcwd()
-    os.chdir(copy)
-    try:
-        name, status, _, _, _ = run_one(
-            template, filelists, duts, os.path.join(copy, "logs"), top_name, test, seed, list(args), timeout
-        )
-    finally:
-        os.chdir(cwd)
+    name, status, _, _, _, _ = run_one(
+        template, filelists, duts, os.path.join(copy, "logs"), top_name, test, seed, list(args), timeout, cwd=copy
+    )
     with open(os.path.join(copy, "logs", f"{top_name}.{name}.log")) as handle:
-        ran = TEST_LINE.search(handle.read()) is not None
+        text = handle.read()
+    ran = TEST_LINE.search(text) is not None and TIMED_OUT not in text
     return status, ran
 
 
@@ -90,18 +95,6 @@ def select_runs(row, runs):
         top, _, pattern = term.partition(":")
         selected += [r for r in runs if r[0] == top and re.search(pattern, r[1]) and r not in selected]
     return selected
-
-
-def start_mutant(row, root, build, template, runs, filelists, duts, timeout):
-    """Copy, mutate and run the first selected test, which kills most mutants. Gives the copy, the
-    selected runs and the first run's status and whether it ran, or why the row cannot be checked."""
-    copy = prepare(row, root, build)
-    if copy is None:
-        return copy, [], None, "line gone"
-    selected = select_runs(row, runs)
-    if not selected:
-        return copy, [], None, "no test"
-    return copy, selected, run_in(copy, template, filelists, duts, selected[0], timeout), None
 
 
 def describe(run):
@@ -118,10 +111,14 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--filelist", action="append", default=[])
     parser.add_argument("--dut", action="append", default=[])
+    parser.add_argument("--block", action="append", default=[], help="NAME=FILELIST:MUTANT_PREFIX")
     parser.add_argument("--units", default="", help="regular expression on units to run")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--durations", default=DURATIONS, help="measured run times, to start the longest first")
+    parser.add_argument("--reference", default="", help="times.tsv of a make test run on the same sources")
     options = parser.parse_args()
+    options.block = options.block or ["anode=rtl/lia_alct.f:", "cathode=rtl/lia_clct.f:clct_"]
 
     template = os.environ.get("LIA_SIM_TEMPLATE")
     if not template:
@@ -137,65 +134,91 @@ def main():
     rows = [r for r in read_table(options.table) if re.search(options.units, r["unit"])]
     waivers = read_waivers(options.waivers)
     proved = read_waivers(options.proved)
-    # each block's draw of 30 rows may waive two at most
-    block_of = {r["id"]: ("cathode" if r["unit"].startswith("clct_") else "anode")
+    # each block's draw of 30 rows may waive two at most; a unit belongs to the block of the longest
+    # prefix it starts with
+    prefixes = sorted(((item.partition("=")[2].partition(":")[2], item.partition("=")[0]) for item in options.block),
+                      key=lambda pair: len(pair[0]), reverse=True)
+    block_of = {r["id"]: next((block for prefix, block in prefixes if r["unit"].startswith(prefix)), "")
                 for r in read_table(options.table)}
-    for block in ("anode", "cathode"):
+    for block in sorted(set(block for _, block in prefixes)):
         if sum(1 for ident in waivers if block_of.get(ident) == block) > 2:
             sys.exit(f"at most two {block} mutants may be waived")
+    durations = read_durations(options.durations, 1)
+
+    # Runs that passed in make test on these very sources need no second run on an unmutated copy.
+    digest = source_digest(root)
+    reference = read_results(options.reference, digest) if options.reference else set()
+    started = time.time()
 
     results = {}
-    # each kill is checked on an unmutated copy, started at the first kill by that run
+    selected_of = {}
+    outcomes = {}
+    killers = {}
+    checks = {}
+    pending = {}
     pristine = os.path.join(build, "unmutated")
     copy_tree(root, pristine)
-    # A mutant that survives its first test runs its other tests side by side, so that the survivors,
-    # which run every selected test, do not set the length of the whole run.
-    with concurrent.futures.ProcessPoolExecutor(options.jobs) as pool:
-        pending = {}
-        outcomes = {}
-        killers = {}
-        checks = {}
+    with PriorityPool(options.jobs) as pool:
+
+        def submit(ident, copy, index, priority):
+            run = selected_of[ident][index]
+            job = pool.submit(priority, run_in, copy, template, filelists, duts, run, options.timeout)
+            pending[job] = (ident, index)
+            outcomes[ident]["jobs"][index] = job
 
         def settle(ident, status, detail, run):
             results[ident] = status
             print(f"{ident} {status} {detail}".rstrip(), flush=True)
-            if run is not None:
-                key = (*run[:3], tuple(run[3]))
-                killers.setdefault(key, []).append(ident)
-                if key not in checks:
-                    checks[key] = pool.submit(run_in, pristine, template, filelists, duts, key, options.timeout)
+            if run is None:
+                return
+            key = (*run[:3], tuple(run[3]))
+            killers.setdefault(key, []).append(ident)
+            if key in checks or run_key(*run) in reference:
+                return
+            job = pool.submit(durations.get(run_key(*run)), run_in, pristine, template, filelists, duts, key,
+                              options.timeout)
+            checks[key] = job
 
-        tests_of = {row["id"]: row["test"] for row in rows}
+        # A mutant stops at its first kill. Its first run is the first one its row selects; only when that
+        # survives do the others follow, in the row's order and a few at a time, ahead of other rows' first
+        # runs so that no row is left to run alone at the end. A row listed as proved or waived is expected
+        # to survive, so all of its runs start at once, the longest first.
         for row in rows:
-            job = pool.submit(start_mutant, row, root, build, template, runs, filelists, duts, options.timeout)
-            pending[job] = (row["id"], None)
+            ident = row["id"]
+            copy = prepare(row, root, build)
+            if copy is None:
+                settle(ident, "line gone", row["test"], None)
+                continue
+            selected_of[ident] = select_runs(row, runs)
+            if not selected_of[ident]:
+                settle(ident, "no test", row["test"], None)
+                continue
+            outcomes[ident] = {"copy": copy, "jobs": {}, "results": {}}
+            count = len(selected_of[ident]) if ident in waivers or ident in proved else 1
+            for index in range(count):
+                submit(ident, copy, index, durations.get(run_key(*selected_of[ident][index])))
+
         while pending:
             done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for job in done:
                 ident, index = pending.pop(job)
-                if index is None:
-                    copy, selected, first, unchecked = job.result()
-                    if unchecked:
-                        settle(ident, unchecked, tests_of[ident], None)
-                        continue
-                    status, ran = first
-                    if status == "FAILED" and ran:
-                        settle(ident, "killed", describe(selected[0]), selected[0])
-                        continue
-                    outcomes[ident] = {"selected": selected, "results": {0: (status, ran)}}
-                    for i, run in enumerate(selected[1:], start=1):
-                        job = pool.submit(run_in, copy, template, filelists, duts, run, options.timeout)
-                        pending[job] = (ident, i)
-                else:
-                    outcomes[ident]["results"][index] = job.result()
                 outcome = outcomes[ident]
-                if len(outcome["results"]) < len(outcome["selected"]):
+                if job.cancelled() or ident in results:
                     continue
-                kills = [i for i, (status, ran) in sorted(outcome["results"].items()) if status == "FAILED" and ran]
-                if kills:
-                    run = outcome["selected"][kills[0]]
-                    settle(ident, "killed", describe(run), run)
-                else:
+                status, ran = job.result()
+                outcome["results"][index] = (status, ran)
+                selected = selected_of[ident]
+                if status == "FAILED" and ran:
+                    # the runs not yet started are no longer needed
+                    for other in outcome["jobs"].values():
+                        other.cancel()
+                    settle(ident, "killed", describe(selected[index]), selected[index])
+                    continue
+                submitted = len(outcome["jobs"])
+                running = submitted - len(outcome["results"])
+                for other in range(submitted, min(submitted + FOLLOWERS - running, len(selected))):
+                    submit(ident, outcome["copy"], other, FOLLOWER_PRIORITY - other)
+                if len(outcome["results"]) == len(selected):
                     built = any(ran for _, ran in outcome["results"].values())
                     settle(ident, "survived" if built else "not built", "", None)
 
@@ -206,6 +229,10 @@ def main():
                 for ident in killers[run]:
                     results[ident] = "false kill"
                     print(f"{ident} false kill: {describe(run)} fails on the unmutated copy too")
+    reused = sum(1 for run in killers if run not in checks)
+    print(f"{len(checks)} killing runs checked on the unmutated copy, {reused} taken from make test "
+          f"on the same sources")
+    print(f"{len(rows)} rows in {time.time() - started:.0f}s on {options.jobs} jobs")
 
     killed = sum(1 for s in results.values() if s == "killed")
     survivors = [i for i, s in results.items() if s == "survived"]

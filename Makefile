@@ -19,6 +19,8 @@ TB_DUTS := --dut tb_alct=lia_alct --dut tb_pattern=lia_pattern --dut tb_match=li
 	--dut tb_clct=lia_clct --dut tb_clct_input=lia_clct_input --dut tb_clct_pattern=lia_clct_pattern \
 	--dut tb_clct_ghost_sort=lia_clct_ghost_sort --dut tb_clct_ref_selftest=tb_clct_ref_selftest \
 	--dut tb_corr=lia_corr --dut tb_corr_input=lia_corr_input --dut tb_corr_match=lia_corr_match
+# each block's RTL file list, over which make coverage reports it, and the prefix of its mutant units
+TB_BLOCKS := --block anode=rtl/lia_alct.f: --block cathode=rtl/lia_clct.f:clct_
 ONLY ?=
 
 .PHONY: all lint lint-verilator lint-slang test elab targets clean
@@ -153,4 +155,4 @@ include tools/pnr.mk
 .PHONY: mutants
 mutants:
 	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/mutants/run.py --build $(abspath $(BUILD))/mutants \
-	  --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS)
+	  --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) $(TB_BLOCKS) --reference $(abspath $(BUILD))/test/times.tsv

@@ -4,4 +4,4 @@
 
 coverage:
 	python3 dv/coverage/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) \
-	  $(TB_FILELISTS) --only '$(ONLY)'
+	  $(TB_FILELISTS) $(TB_BLOCKS) --only '$(ONLY)'

@@ -9,21 +9,25 @@ import glob
 import os
 import re
 import shlex
-import signal
 import subprocess
 import sys
 import time
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
-from run_tests import RESULT, known_reason, read_known, read_list  # noqa: E402
+from run_tests import (  # noqa: E402
+    DURATIONS, RESULT, PriorityPool, known_reason, read_durations, read_known, read_list, run_key, run_measured,
+    write_times,
+)
 
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 RTL_PATTERN = "rtl/*.sv"
-# each block's figures are taken over the files of its RTL file list, common units in both
-BLOCKS = (("anode", "rtl/lia_alct.f"), ("cathode", "rtl/lia_clct.f"))
+# Each block's figures are taken over the files of its RTL file list, common units in every block that
+# lists them. These are the blocks when the Makefile names none (NAME=FILELIST:MUTANT_PREFIX).
+BLOCKS = ("anode=rtl/lia_alct.f:", "cathode=rtl/lia_clct.f:clct_")
 GAPS_SHOWN = 20
+BUILD_JOBS = 4
 BRANCH_ARMS = ("case", "elsif")
 
 BUILD_OPTIONS = [
@@ -157,29 +161,20 @@ def build_one(root, build, variant, jobs, timeout):
         + ["-F", filelist, "--top-module", top, "--Mdir", folder, "-o", f"V{top}", "-j", str(jobs)]
     )
     log_path = os.path.join(build, f"build_{name}.log")
-    start = time.time()
     with open(log_path, "w") as log:
         log.write(shlex.join(command) + "\n")
         log.flush()
-        proc = subprocess.Popen(command, cwd=root, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            code = proc.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            # stop the compiler processes too, which run in the build's own process group
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            code = None
-    elapsed = time.time() - start
+        code, elapsed, processor = run_measured(command, root, timeout, log)
     binary = os.path.join(folder, f"V{top}")
     if code == 0 and os.path.exists(binary):
-        return name, binary, [], elapsed, log_path
+        return name, binary, [], elapsed, processor, log_path
     if code is None:
-        return name, None, [f"build stopped after the limit of {timeout} s"], elapsed, log_path
+        return name, None, [f"build stopped after the limit of {timeout} s"], elapsed, processor, log_path
     with open(log_path, errors="replace") as log:
         errors = [line.rstrip() for line in log if line.startswith("%Error")]
     if not errors:
         errors = [f"exit code {code} without an %Error line"]
-    return name, None, errors, elapsed, log_path
+    return name, None, errors, elapsed, processor, log_path
 
 
 def run_one(root, build, binary, top, test, seed, args, timeout):
@@ -195,36 +190,24 @@ def run_one(root, build, binary, top, test, seed, args, timeout):
         "+verilator+rand+reset+2",
         f"+verilator+coverage+file+{data_path}",
     ]
-    start = time.time()
-    try:
-        proc = subprocess.run(
-            command,
-            cwd=root,
-            stdout=subprocess.PIPE,
-            stderr=subprocess.STDOUT,
-            text=True,
-            errors="replace",
-            timeout=timeout,
-        )
-        output, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
-        output += f"\nwall-clock limit of {timeout} s reached\n"
-        code = -1
-    elapsed = time.time() - start
-    with open(log_path, "w") as handle:
-        handle.write(shlex.join(command) + "\n" + output)
+    with open(log_path, "w") as log:
+        log.write(shlex.join(command) + "\n")
+        log.flush()
+        code, elapsed, processor = run_measured(command, root, timeout, log)
+        if code is None:
+            log.write(f"\nwall-clock limit of {timeout} s reached\n")
+            code = -1
+    with open(log_path, errors="replace") as log:
+        output = log.read().split("\n", 1)[-1]
     results = [m for m in RESULT.finditer(output) if m.group(1) == test]
     if code == 0 and results and all(m.group(2) == "PASSED" for m in results):
         if not os.path.exists(data_path):
-            return top, name, "FAILED", f"no coverage data written (log {log_path})", elapsed, None
-        return top, name, "PASSED", "", elapsed, data_path
+            return top, name, "FAILED", f"no coverage data written (log {log_path})", elapsed, processor, None
+        return top, name, "PASSED", "", elapsed, processor, data_path
     reason = next((m.group(3).strip(": ") for m in results if m.group(2) == "FAILED"), "")
     if not reason:
         reason = f"exit code {code}" if code else "no result line"
-    return top, name, "FAILED", f"{reason} (log {log_path})", elapsed, None
+    return top, name, "FAILED", f"{reason} (log {log_path})", elapsed, processor, None
 
 
 def parse_point(key):
@@ -320,18 +303,30 @@ def source_text(root, name, line, cache={}):
     return lines[line - 1].strip() if 0 < line <= len(lines) else ""
 
 
-def build_and_run(root, build, runs, filelists, known, jobs, build_timeout, timeout, problems, times):
-    """One build per testbench and set of macro definitions. The runs of a build start as soon as it is
-    done, so that the cores do not wait for the slowest build."""
+def build_and_run(root, build, runs, filelists, known, jobs, build_timeout, timeout, durations, problems, times):
+    """One build per testbench and set of macro definitions. The builds share the cores a few at a time,
+    the ones with the most run time behind them first, and the runs of a build start as soon as it is
+    done, the longest first, so that the cores do not wait for the slowest build or the last long run."""
     started = time.time()
     by_variant = collections.OrderedDict()
     for top, test, seed, args in runs:
         defines, rest = split_defines(args)
-        by_variant.setdefault((top, defines), []).append((test, seed, rest))
+        by_variant.setdefault((top, defines), []).append((test, seed, rest, run_key(top, test, seed, args)))
     data_files = []
     counts = collections.Counter()
-    with concurrent.futures.ThreadPoolExecutor(max(len(by_variant), 1)) as build_pool, \
-            concurrent.futures.ThreadPoolExecutor(jobs) as run_pool:
+    measured = []
+
+    def weight(variant):
+        """Seconds of the build and of every run behind it, or None while any of them is unmeasured."""
+        top, defines = variant
+        parts = [durations.get(f"build {variant_name(top, defines)}")]
+        parts += [durations.get(key) for _, _, _, key in by_variant[variant]]
+        return None if None in parts else sum(parts)
+
+    # Each build compiles with a few jobs of its own, and the builds together ask for about the cores
+    # given. The runs of finished builds use the cores beside them.
+    build_jobs = min(jobs, BUILD_JOBS)
+    with PriorityPool(max(jobs // build_jobs, 1)) as build_pool, PriorityPool(jobs) as run_pool:
         builds = {}
         for top, defines in by_variant:
             if top not in filelists:
@@ -339,28 +334,32 @@ def build_and_run(root, build, runs, filelists, known, jobs, build_timeout, time
                 counts["skipped"] += len(by_variant[(top, defines)])
                 continue
             variant = (top, defines, filelists[top])
-            builds[build_pool.submit(build_one, root, build, variant, jobs, build_timeout)] = (top, defines)
+            job = build_pool.submit(weight((top, defines)), build_one, root, build, variant, build_jobs, build_timeout)
+            builds[job] = (top, defines)
 
-        run_futures = []
+        run_futures = {}
         for future in concurrent.futures.as_completed(builds):
-            name, binary, errors, elapsed, log_path = future.result()
+            name, binary, errors, elapsed, processor, log_path = future.result()
             variant_runs = by_variant[builds[future]]
+            measured.append((f"build {name}", f"{processor:.1f}", "BUILT" if binary else "FAILED", f"{elapsed:.1f}"))
             if not binary:
                 problems.append(f"{name} does not build under Verilator (log {log_path})")
                 print(f"BUILD FAILED {name} {elapsed:.0f}s", flush=True)
                 for line in errors[:10]:
                     print(f"  {line}")
-                for test, seed, _ in variant_runs:
+                for test, seed, _, _ in variant_runs:
                     counts["skipped"] += 1
                     print(f"NOT RUN {name} {test}.s{seed}: {name} was not built")
                 continue
             print(f"BUILT {name} {elapsed:.0f}s", flush=True)
-            for test, seed, rest in variant_runs:
-                run_futures.append(run_pool.submit(run_one, root, build, binary, name, test, seed, rest, timeout))
+            for test, seed, rest, key in variant_runs:
+                job = run_pool.submit(durations.get(key), run_one, root, build, binary, name, test, seed, rest, timeout)
+                run_futures[job] = key
         times["builds"] = time.time() - started
 
         for future in concurrent.futures.as_completed(run_futures):
-            top, name, status, reason, elapsed, data_path = future.result()
+            top, name, status, reason, elapsed, processor, data_path = future.result()
+            measured.append((run_futures[future], f"{processor:.1f}", status, f"{elapsed:.1f}"))
             issue = known_reason(known, name)
             if status == "PASSED":
                 counts["passed"] += 1
@@ -373,6 +372,7 @@ def build_and_run(root, build, runs, filelists, known, jobs, build_timeout, time
                 counts["failed"] += 1
                 print(f"FAIL {top} {name}: {reason}", flush=True)
     times["builds and runs"] = time.time() - started
+    write_times(os.path.join(build, "times.tsv"), measured)
 
     failed, expected, skipped = counts["failed"], counts["expected"], counts["skipped"]
     print(f"{counts['passed']} passed, {failed + expected} failed ({expected} known issues), {skipped} not run")
@@ -488,17 +488,26 @@ def block_files(root, filelist):
     return files
 
 
-def report_blocks(root, line_counts, branch_points, report, problems):
+def read_blocks(items):
+    """Blocks given as NAME=FILELIST:MUTANT_PREFIX; coverage takes the name and the file list."""
+    blocks = []
+    for item in items:
+        name, _, rest = item.partition("=")
+        blocks.append((name, rest.split(":", 1)[0]))
+    return blocks
+
+
+def report_blocks(root, blocks, line_counts, branch_points, report, problems):
     """Figures of each block over its own files and the common units it uses."""
     report.append("")
     report.append(f"{'block':<28} {'lines':>19} {'branches':>19}")
-    for block, filelist in BLOCKS:
+    for block, filelist in blocks:
         if not os.path.exists(os.path.join(root, filelist)):
             problems.append(f"file list {filelist} of the {block} block is missing")
             continue
         files = block_files(root, filelist)
         measured = [name for name in files if name in line_counts]
-        others = set().union(*(block_files(root, other) for name, other in BLOCKS if name != block))
+        others = set().union(*(block_files(root, other) for name, other in blocks if name != block))
         # a block is measured once a file of its own carries points
         if not any(name not in others for name in measured):
             report.append(f"{block:<28} not measured, no run reached a file of its own")
@@ -589,11 +598,13 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--filelist", action="append", default=[], help="TOP=FILE")
+    parser.add_argument("--block", action="append", default=[], help="NAME=FILELIST:MUTANT_PREFIX")
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit of a run in seconds")
     parser.add_argument("--build-timeout", type=int, default=1500, help="wall-clock limit of a build in seconds")
     parser.add_argument("--report-only", action="store_true", help="report the last merged data again")
+    parser.add_argument("--durations", default=DURATIONS, help="measured run times, to start the longest first")
     options = parser.parse_args()
 
     root = os.getcwd()
@@ -617,8 +628,9 @@ def main():
             sys.exit("no test selected")
         known = read_known(options.known)
 
+        durations = read_durations(options.durations, 2)
         data_files = build_and_run(root, build, runs, filelists, known, options.jobs, options.build_timeout,
-                                   options.timeout, problems, times)
+                                   options.timeout, durations, problems, times)
         if not data_files:
             problems.append("no passing run wrote coverage data")
             return finish(problems, times)
@@ -632,7 +644,7 @@ def main():
 
     report = []
     missed = report_files(line_counts, branch_points, report, problems)
-    report_blocks(root, line_counts, branch_points, report, problems)
+    report_blocks(root, read_blocks(options.block or BLOCKS), line_counts, branch_points, report, problems)
     report_unmeasured(root, line_counts, report)
     report_exclusions(exclusions, line_counts, report, problems)
     report_gaps(root, line_counts, missed, report)

@@ -1,7 +1,8 @@
 # included from the top Makefile, which provides BUILD and SIM_TEMPLATE
 
-FORMAL_PROOFS := lia_tmr_reg lia_fast_strobe lia_readout_link lia_derand_queue \
-	lia_derand_queue_cover lia_tap lia_clct_triad lia_clct_drift lia_clct_input
+# longest first, so that make -j does not start the slowest proof last
+FORMAL_PROOFS := lia_tap lia_clct_input lia_derand_queue_cover lia_clct_drift lia_derand_queue \
+	lia_fast_strobe lia_readout_link lia_tmr_reg lia_clct_triad
 FORMAL_BUILD = $(abspath $(BUILD))/formal
 FORMAL_SEED ?= 1
 FORMAL_SIM = $(subst {filelist},formal/lia_formal_tb.f,$(subst {top},lia_formal_tb,$(subst \

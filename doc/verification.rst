@@ -94,6 +94,33 @@ it. ``trig_efficiency`` prints the efficiency of the tracks with four or more la
 the 95% Wilson score interval. The same testbench builds with Verilator (``--binary --timing
 --assert``), which measures line and branch coverage.
 
+``make test``, ``make coverage`` and ``make mutants`` start the longest runs first, in the order of
+``dv/coverage/durations.tsv``. The table holds the processor time of every run under the simulator and
+under Verilator and of every Verilator build. A run missing from the table starts before all the others,
+so a new test never begins last. The table sets only the order, never which runs are made or how they are
+judged. Each runner writes the times of its last run to ``times.tsv`` in its build folder, and ``python3
+dv/coverage/durations.py`` writes the table again from those of a full ``make test`` and ``make
+coverage``.
+
+``make coverage`` builds every testbench once for each set of macro definitions in the test list, with
+four compile jobs per build and as many builds at a time as fit in ``JOBS``, those with the most run time
+behind them first. The runs of a build start as soon as it is done.
+
+``make mutants`` plants each mutant in a copy of the sources and runs the first test that its row
+selects. Only when that test passes do the row's other tests follow, in the row's order and two at a
+time, and the mutant stops at the first kill. A row listed in ``dv/mutants/waivers.txt`` or
+``proved.txt`` is expected to survive, so all of its tests start at once. A kill counts only when the
+same run passes on the unmutated sources. The runner takes that result from the ``times.tsv`` of ``make
+test`` when no file that a simulation reads (in ``rtl``, ``dv`` and ``sw``, leaving out the runners'
+scripts, lists and tables) has changed since, and otherwise runs the test on an unmutated copy. A copy
+that does not build and a run stopped at its wall-clock limit kill nothing.
+
+``TB_BLOCKS`` in the Makefile names each block with its RTL file list and the prefix of its mutant units.
+``make coverage`` reports the figures of every block so named, and ``make mutants`` allows two waived
+rows in each. ``.ci/run`` runs ``make coverage``, and the formal and mutant proofs, in the background
+from the start, beside lint, the elaboration check, the tests and the mutants. The proofs and the lint
+runs go side by side (``make -j``), and the run prints the time and the load average after each target.
+
 Fast-control and configuration tests
 ------------------------------------
 
@@ -174,6 +201,24 @@ Fast-control and configuration tests
        or 1, 2 or 7 cycles after it, twice each in random order under traffic. STATUS shows the flag clear
        after a correction before the clear and set otherwise, and CNT_UPSET counts every correction,
        against the specification and the model.
+   * - ``cfg_tmr_vote_load``
+     - The voter output of one copy of TRIG_CTRL or SCRATCH inverted in one bit, or its load enable
+       asserted, from one falling edge to the next, twelve times in traffic with every copy of each
+       register taking both kinds. A forced load enable takes the held data of the last write (zero),
+       which differs from the register. The forced copy differs after the edge, the output vote equals
+       an untouched copy in both cycles, the copies agree one edge later, and CNT_UPSET counts every
+       correction against the model.
+   * - ``cfg_tmr_control_vote_load``
+     - As ``cfg_tmr_vote_load`` on the phase counter (voter output) and the BX counter (voter output and
+       load enable), each copy once, outside the phase in which the BX counter loads. All six registers
+       of the fast control agree two edges after the force, CNT_UPSET stays zero, the upset flag stays
+       clear, and every LCT and event equals the model's.
+   * - ``cfg_tmr_write_request``
+     - One copy of the TAP's write request or of the write hold's pending flag inverted for one cycle,
+       six times while idle after a clear of CNT_L1A and six times while a SCRATCH write is under way
+       (a copy that is high set low). An idle flip applies nothing in the 24 cycles after it, the written
+       value reads back, CNT_L1A (which a replayed clear would zero) and CNT_UPSET equal the model's, and
+       the upset flag stays clear.
    * - ``cfg_counters``
      - Every counter cleared, then a mixed run with noise, hot, stuck and chattering channels, glitches
        and too-wide strobes. Every counter and the AUTOMASK registers against the model, then cleared.
@@ -193,7 +238,11 @@ Fast-control and configuration tests
        before and the cycle of the BX the specification gives. Then hot mask words, mask-all, both
        envelopes, TRIG_CTRL (thresholds, modes, drift delay, ghost distance), stretch and lockout
        changed at random TCK phases while tracks, noise and L1As flow. Every LCT outside the free
-       window and every event against the model.
+       window and every event against the model, including the candidates of the first BX of new
+       settings, which ghost cancellation compares within their own BX. When the ghost distance after
+       an undated change is 3, straight six-layer tracks 3 keys apart pre-trigger in the BX before the
+       BX of effect and in it. Random settings can leave the trigger nearly idle, so rounds of 6000 BX
+       of changes repeat, up to eight, until at least 200 LCT words have been compared.
    * - ``cfg_change_readout``
      - Latency, window, pre-bins and dump mode changed at random TCK phases while L1As arrive every 4 to
        24 BX and the link is ready a quarter of the time. At least three changes land while a window is
@@ -388,15 +437,16 @@ Known limits
 
 The design takes the chamber ID late in the span that the specification allows, so no event of
 ``readout_chamber_id_change`` or ``readout_chamber_id_start`` has shown the old ID inside a span that
-holds a change. ``cfg_change_filter`` keeps the stretch at 6 and the lockout at 1.
-``cfg_change_trigger`` requires 200 compared LCT words, and random settings that leave the trigger
-nearly idle miss it on some seeds (205 at two slices, listed as a known issue). An LCT pre-triggered in
-the first BX after a change's free window is cancelled against the survivors of the window's last BX,
-which the specification leaves free, so the model and the design can differ on it (seed 239 at two
-slices, listed). ``readout_overlap`` can fill the queue, and its event count takes off the L1As that are
+holds a change. ``cfg_change_filter`` keeps the stretch at 6 and the lockout at 1. The aimed tracks
+across a change decide a candidate only under some random settings. The model counts the candidates
+that the look-back would have cancelled in the first BX of new settings
+(``cfg_change_trigger_look_back_skipped``) and those it did cancel there
+(``clct_random_look_back_after_change``). Both are 0 on some seeds (seed 5, and seeds 11 to 13 at two
+slices, of ``cfg_change_trigger``, and seed 1 of ``clct_random``), so neither is required.
+``readout_overlap`` can fill the queue, and its event count takes off the L1As that are
 then lost. The random L1A source of the tests keeps L1As two BX apart, so that only ``fast_two_l1a_one_bx`` meets two
-L1As in one BX. The upsets of ``cfg_tmr_control`` and the same-cycle tests force copies by hierarchical
-name, and ``cfg_change_trigger`` reads the SCRATCH copies, so they follow the instance names of the
+L1As in one BX. The upsets of ``cfg_tmr_control``, the forces of the three tests above and the
+same-cycle tests use hierarchical names of copies and their voter outputs and load enables, and ``cfg_change_trigger`` reads the SCRATCH copies, so they follow the instance names of the
 design. The hit ring's contents
 for bins before cycle 0 are not specified, and ``fast_reset_strobes`` expects them to read as zero.
 
@@ -525,6 +575,13 @@ the write.
    * - ``clct_upset_clear_timing``
      - As ``cfg_upset_clear_timing`` with COMMAND bit 0 and the clear placed in a chosen BX. STATUS and
        CNT_UPSET against the specification and the model.
+   * - ``clct_tmr_vote_load``, ``clct_tmr_control_vote_load``
+     - As ``cfg_tmr_vote_load`` and ``cfg_tmr_control_vote_load``, with the held data zero from a clear
+       of CNT_UPSET. CNT_UPSET, STATUS, SCRATCH and TRIG_CTRL against the model, and every CLCT equals
+       the model's.
+   * - ``clct_tmr_write_request``
+     - As ``cfg_tmr_write_request``, with CNT_PRETRIG cleared before each idle flip and read against the
+       model after it.
    * - ``clct_registers``
      - Reset value of every register and of the addresses next to them against the register map typed
        into the test, ones and random values through every address with only RW bits kept,
@@ -540,7 +597,9 @@ the write.
    * - ``clct_random``
      - Thresholds, minimum patterns, drift delay, ghost distance, pattern masks, persistence, and the
        sample phase and BX delay of enabled CFEBs changed under traffic, with a disabled CFEB, random
-       hot masks and noise, and the second model with the masked lines held low.
+       hot masks and noise, and the second model with the masked lines held low. Then the ghost
+       distance is raised to 7 four times at a chosen BX, with straight tracks 7 half-strips apart
+       validated in the first validation BX of the new distance and in the one before it.
    * - ``clct_latency``
      - Every CLCT carries the BXN of its output BX less ``d + 6``, with occupancy rising from 10% to two
        tracks per BX and hot detection off.
@@ -616,6 +675,274 @@ of them is not hit.
      - candidates within the ghost distance in the same and in the next BX
      - ``clct_ghosts``
 
-``clct_tmr_force`` and ``clct_tmr_control`` force copies by hierarchical name, so they follow the
-instance names of the design. They upset copies of triplicated registers only, and the fast control's
-L1A counter, the TAP's write request and the write hold's pending flag are not upset by a cathode test.
+``clct_tmr_force``, ``clct_tmr_control`` and the three tests above force copies, voter outputs and load
+enables by hierarchical name, so they follow the instance names of the design. The fast control's L1A
+counter is not upset by a cathode test.
+
+Correlator
+----------
+
+The correlator is verified at its top level by ``tb_corr``, which instantiates ``lia_corr`` with 112 wire
+groups and 224 half-strips and checks it against the correlator reference model (``lia_corr_ref``). The
+model is written from the correlator interface specification and takes the segment words, strobes and
+committed writes of every cycle. Clock, reset, random pin levels in reset, the random register state set
+by the simulator, the cycle watchdog (400,000 cycles unless ``+WATCHDOG`` is given), ``+TEST`` and
+``+SEED`` and the result lines are those of ``tb_alct``. The JTAG driver and the fast-control driver are
+included unchanged. The input unit and the match and merge units also have unit testbenches,
+``tb_corr_input`` and ``tb_corr_match``, each with a reference of its own.
+
+.. list-table:: Models of the correlator testbench
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Model
+     - Function
+   * - ``lia_corr_tb_source``
+     - The ALCT and CLCT words of every sender BX, each input with a sender phase of its own at which its
+       word changes, and any word transition moved to a chosen sample. It builds well-formed, malformed
+       and absent segments.
+   * - ``traffic``
+     - Tracks as ALCT and CLCT pairs with up to two BX of jitter between them. Missing and noise
+       segments, malformed segments, wrong BXN fields, absent slots with stray bits, moved transitions,
+       resyncs, BX0s and BC resets are each set in percent.
+   * - ``lia_corr_tb_scoreboard``
+     - Steps the model with the pins of every cycle and applies every committed write in BX
+       ``ceil((t + 5) / 8)``, where ``t`` is the pin sample at which TCK is first low after Update-DR.
+       It checks the outputs of every cycle and keeps the LCT words of the last 256 BX for the tests.
+
+.. list-table:: Checks made in every correlator test
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Check
+     - Rule
+   * - LCT comparison
+     - ``o_lct`` of every BX equals the model's word. This fixes the latency ``2 h + 3``, the pairing,
+       the quality, the merge order, the BXN and the ``sync_error`` bit of every LCT.
+   * - Stability
+     - ``o_lct`` changes only at phase 0, and ``o_bx_strobe`` is high exactly in phase 0.
+   * - Word form
+     - An absent LCT is all zero, ``lct1`` is valid only with ``lct0`` and has at most its quality, bits
+       1:0 are zero, a valid LCT has a quality above 0, an ALCT-only LCT has no CLCT fields and a
+       CLCT-only LCT no ALCT fields, quality 3 comes with ``accel`` and 4 to 15 without, and the keys and
+       the pattern are in range.
+   * - Reset
+     - From the first edge in reset ``o_lct`` is zero, ``o_bx_strobe`` high and ``o_tdo_en`` low.
+   * - TAP
+     - ``o_tdo_en`` is high exactly in Shift-IR and Shift-DR of the driver's reference TAP.
+
+STATUS and the counters are read and compared with the model at the end of the random tests and of
+each of their rounds, and where a directed test asks for it, once no segment is in flight, because a
+counter read under traffic may be a few BX behind. The directed
+tests place segments by aligned BX and also compare every BX of a span, and the counters, with values
+worked out by hand.
+
+.. list-table:: Correlator tests
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Checks
+   * - ``corr_smoke``
+     - Clean tracks at the defaults, then every counter.
+   * - ``corr_latency``
+     - Tracks with keys that are unique while in flight, at 20%, 60% and 100% of two tracks per BX and
+       at every ``h``. Every LCT is found by its keys in BX ``t + 2 h + 3`` of its aligned BX ``t``, and
+       every CLCT due in a BX is there.
+   * - ``corr_random_h0`` to ``corr_random_h7``
+     - Four rounds at one ``h``, each after a reset, with random sample phases, BX delays, BXN checks and
+       only-enables and 30% to 100% of two tracks per BX, with jitter, missing and noise segments,
+       malformed segments, wrong BXNs, stray bits, moved transitions, resyncs and misplaced BX0s. Every
+       counter after each round, and every delivered CLCT in an LCT or unmatched.
+   * - ``corr_random_changes``
+     - Random streams while the input and match settings, the orbit and a counter are written 16 times
+       in random BX, some writes flushing and some not.
+   * - ``corr_window_edges``
+     - ALCTs at ``s = t - h`` and ``t + h`` and one BX beyond, for ``h`` of 1 and 3.
+   * - ``corr_neighbour_bx``
+     - One ALCT wanted by the CLCTs of two neighbouring aligned BX.
+   * - ``corr_shared_alct``
+     - Two CLCTs with one ALCT (``clct1`` shares it, with the better quality and with equal quality)
+       and two ALCTs with one CLCT.
+   * - ``corr_malformed_first``
+     - A malformed first segment with a good second one on each input and on both, with the key,
+       pattern and layer limits on either side, and the format error flag.
+   * - ``corr_late_alct``
+     - A one-BX-late ALCT taken from the next window BX, with the BXN of every LCT around it.
+   * - ``corr_p_and_q``
+     - ALCTs P and Q in one BX, with the CLCT of Q one BX late and one BX early.
+   * - ``corr_window_leave``
+     - An ALCT pair whose last CLCTs come in the BX in which it leaves the window.
+   * - ``corr_half_width_0_7``
+     - ``h`` of 0 and 7, at the window edges and in the order of the search.
+   * - ``corr_max_delay``
+     - BX delays of 15 and 0 with ``h = 7``, every delay slot full, the latency ``m + D + 2 h + 3``.
+   * - ``corr_only_enables``
+     - A lone ALCT and a lone CLCT under each setting of the two only-enables.
+   * - ``corr_many_candidates``
+     - The most LCTs that one aligned BX can form, in the tie order of the merge.
+   * - ``corr_capture_transition``
+     - Words changed at, before and after the sample, with stray bits only and on a disabled input, the
+       transition counters, and the sync error flag set and cleared in one BX.
+   * - ``corr_bxn_resync``
+     - BC reset and automatic resync with segments in flight, a slip, orbit wraps between a segment's BX
+       and its capture, an orbit shorter than the expected difference, and delays of 4.
+   * - ``corr_changes_inputs``
+     - Every change of an input setting (sample phase, BX delay, enable) under traffic on both inputs,
+       with the LCTs around the change, the flushed and lost counts.
+   * - ``corr_changes_match``
+     - Every change of the half-width and of the only-enables under traffic, writes that flush nothing,
+       and segments on both sides of a change.
+   * - ``corr_robust``
+     - Malformed segments, absent ones with stray bits, wrong BXNs and words caught in transition under
+       random traffic for 600 BX, each error counted by hand, and both flags.
+   * - ``corr_idcode_bypass``
+     - IDCODE after a TAP reset, BYPASS under the unused instructions, and ID.
+   * - ``corr_registers``
+     - Reset values, all ones and random values through every address, unused addresses and read-only
+       registers, against the register map typed into the test and the model.
+   * - ``corr_header``
+     - Every address and field of ``sw/lia_corr_regs.h`` against the register map typed into the test.
+   * - ``corr_counters``
+     - Every counter after events, a clear of each by a write of any value, singly and as a block, and a
+       transition counter saturating at the top.
+   * - ``corr_counter_clear``
+     - Counter writes in effect from BX ``c``, with LCTs sent in BX ``c - 1``, ``c`` and ``c + 1``,
+       transitions on either side of pin sample ``8 c`` and corrections in cycles ``8 c - 1`` and
+       ``8 c``.
+   * - ``corr_tmr_force``
+     - One copy of every configuration register upset in every bit under traffic. Each is corrected in
+       one cycle and counted once, and the settings and outputs do not change.
+   * - ``corr_tmr_control``
+     - One copy of the phase counter and the BX counter upset in every bit under traffic, corrected and
+       not counted.
+   * - ``corr_upset_clear``
+     - A correction in the cycle in which the clear of the upset flag takes effect leaves it set, one a
+       cycle earlier does not.
+   * - ``corr_reset_mid``
+     - ``i_rst_n`` in mid-traffic, with a segment word, a strobe glitch and a TCK edge in cycle 0.
+   * - ``corr_reset_one_edge``
+     - ``i_rst_n`` low for one edge in each phase, after traffic, an upset and a TAP left in Shift-DR.
+   * - ``corr_trst_mid``
+     - TAP reset by ``i_trst_n`` and by five TCK with TMS high in mid-traffic, each followed at once by
+       an access.
+
+.. list-table:: Correlator unit testbenches
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Checks
+   * - ``tb_corr_input random``
+     - Both input units and the BXN history for 4,000 BX, with the BXN check on from reset and a
+       difference up to 63. A setting of each input (sample phase, delay, enable, BXN check or
+       difference) changes in 1.5% of BX, and a flush comes alone in 0.5%. Words glitch, and 10% of the
+       segments are malformed and 10% carry a wrong BXN, with jumps of the BX counter. Every delivered
+       pair, error count and flushed count of every BX against the testbench's reference, which needs
+       capture, format and BXN errors to occur.
+   * - ``tb_corr_input settings``
+     - As ``random`` with settings changed in 8% of BX.
+   * - ``tb_corr_input resets``
+     - Five runs of 300 BX, each ended by a reset in a random phase.
+   * - ``tb_corr_match random``
+     - The match and merge units for 24 runs of 160 BX, the first eight at every ``h`` and the rest at
+       random ``h``, with random only-enables, zero to two segments per BX on each side, and a flush
+       between runs. Every LCT word and count of every BX against the testbench's reference of the
+       rule, which needs a shared ALCT, a match at the window edge, a lost LCT and a flushed segment to
+       occur.
+
+The corner cases of the correlator plan are reached as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Corner case
+     - Test
+   * - ALCT and CLCT at the window edges ``s = t - h`` and ``t + h``
+     - ``corr_window_edges``, ``corr_half_width_0_7``, ``tb_corr_match random``
+   * - An ALCT wanted by the CLCTs of two neighbouring BX
+     - ``corr_neighbour_bx``
+   * - Two CLCTs with one ALCT, two ALCTs with one CLCT
+     - ``corr_shared_alct``
+   * - A malformed first segment with a good second one
+     - ``corr_malformed_first``, ``tb_corr_input random``
+   * - A one-BX-late ALCT matched from a neighbouring window BX
+     - ``corr_late_alct``, ``corr_p_and_q``
+   * - A BC reset and an automatic resync with segments in flight
+     - ``corr_bxn_resync``
+   * - An ALCT pair leaving the window in the BX in which it is matched
+     - ``corr_window_leave``
+   * - ``h = 0`` and ``h = 7``
+     - ``corr_half_width_0_7``, ``corr_max_delay``, ``corr_random_h0``, ``corr_random_h7``
+   * - Both only-enables
+     - ``corr_only_enables``, the random tests
+   * - More than two candidate LCTs in one BX
+     - Cannot be built (design review XR-6). ``corr_many_candidates`` forms the most that can be.
+   * - A change of delay, phase, window or enable with segments in flight
+     - ``corr_changes_inputs``, ``corr_changes_match``, ``corr_random_changes``, ``tb_corr_input
+       settings``
+   * - A capture in transition
+     - ``corr_capture_transition``, ``corr_robust``
+   * - An orbit wrap between a segment's BX and its capture
+     - ``corr_bxn_resync``, ``corr_random_changes``
+
+Correlator targets
+~~~~~~~~~~~~~~~~~~
+
+``make targets`` runs long forms of ``corr_latency``, ``corr_random_h0`` to ``corr_random_h7``,
+``corr_random_changes`` and ``corr_robust`` against the targets of the block, in under four minutes on
+four jobs. Their length knobs leave the short forms of ``make test`` as they were: ``+STEP_BX`` (BX per
+occupancy step of ``corr_latency``, 110 by default) with ``+HALF_WIDTH`` to run one ``h``, ``+ROUND_BX``
+(BX of traffic per round of ``corr_random_h*``, 300 by default), ``+CHANGES`` (writes of
+``corr_random_changes``, 16 by default) and ``+ROBUST_BX`` (BX of ``corr_robust``, 600 by default). With
+``+WATCH_FORM`` the random and robustness runs also count the LCTs on ``o_lct`` whose form breaks the
+rules of "Word form" apart from the scoreboard. The knob is off in ``make test``, because the process it
+starts would change the stimulus of the listed seeds. Each run prints its figures as ``FIGURE`` lines.
+
+.. list-table:: Correlator targets measured by ``make targets``
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Run
+     - Target
+     - Result
+   * - ``corr_latency``, seeds 1 to 8, one ``h`` each
+     - Every LCT exactly ``2 h + 3`` BX after its aligned BX, at every occupancy and every ``h``
+     - 200,100 BX at each ``h``, tracks at 20%, 60% and 100% of two per BX. 217,523 to 242,881 LCTs
+       at each ``h``, every one exactly ``2 h + 3`` BX after its aligned BX (3 BX at ``h = 0`` to 17 BX
+       at ``h = 7``).
+   * - ``corr_random_h0`` to ``corr_random_h7``, seeds 1 to 8
+     - One ALCT word and one CLCT word every BX, with no dead time
+     - Every one of 224,846 BX of each run compared with the model, which takes both words of every
+       BX. The fullest rounds carried 1.56 ALCTs and 1.76 CLCTs per BX on average.
+   * - ``corr_random_h0`` to ``corr_random_h7``, ``corr_random_changes``
+     - Every LCT, lost LCT and unmatched count agrees with the model, one to two segments per BX, every
+       ``h``
+     - 2,040,418 LCTs in 1,798,768 BX with no mismatch, and the unmatched counts (689 to 24,246 ALCTs
+       and 5,244 to 21,458 CLCTs per run) equal to the model's after every round. With 2,000 writes,
+       ``corr_random_changes`` gave 719 flushes and 187,586 LCTs in 359,885 BX with no mismatch, and
+       CNT_LCT_LOST (59) and CNT_FLUSHED (82) since the last clear equal to the model's.
+   * - ``corr_robust``, ``corr_random_h0`` to ``corr_random_h7``
+     - Capture errors, malformed segments and BXN mismatches counted and flagged, never a malformed LCT
+     - In 400,000 BX of ``corr_robust``, 7,501 and 7,385 words caught in transition, 79,600 and 79,983
+       malformed segments and 12,047 and 11,928 wrong BXNs on the ALCT and CLCT inputs, each counted
+       exactly, both flags set, and no malformed LCT among 255,238. In the random runs every capture,
+       format and BXN count equals the model's (1,630 to 8,130 per input and kind), and no LCT of
+       2,040,418 is malformed.
+
+Not tested
+~~~~~~~~~~
+
+The BXN check's start for capture BX ``m < diff`` cannot be reached through the ports, because the
+check is off and ``diff`` is 0 after reset, and a register write takes longer than the largest ``diff``
+of 63 BX. ``tb_corr_input`` reaches it with the check on from reset.
+
+No loss in the merge can occur under the matching rule (design review XR-6), so ``CNT_LCT_LOST`` is seen
+to count only the LCTs lost to a change of setting.
+
+Of the counters only one transition counter is driven to saturation (``corr_counters``, by a preset of
+its flops). The saturation of the others is not tested.
+
+The chamber target, with the anode and cathode blocks feeding the correlator, needs a chamber testbench
+that is not written yet. No cover points are written for the correlator.

@@ -2,6 +2,9 @@
 
 .PHONY: coverage
 
+# The wall-clock limit only guards against a hung run, because each testbench's cycle watchdog ends a
+# run that goes on too long. In CI the coverage runs share the cores with the tests and mutants, and the
+# longest Verilator run (about 520 processor-seconds) went past the 1200 s default there, so it is 3600 s.
 coverage:
-	python3 dv/coverage/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) \
+	python3 dv/coverage/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) --timeout 3600 \
 	  $(TB_FILELISTS) $(TB_BLOCKS) --only '$(ONLY)'

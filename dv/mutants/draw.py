@@ -38,6 +38,16 @@ BLOCKS = {
         "per_unit": 3,
         "extra": 3,
     },
+    # the correlator's own files; its package holds the configuration's reset values
+    "corr": {
+        "units": {
+            "corr_input": ["lia_corr_input", "lia_corr_capture", "lia_corr_check", "lia_corr_history", "lia_corr_delay"],
+            "corr_match": ["lia_corr_match", "lia_corr_merge"],
+            "corr_cfg": ["lia_corr_cfg", "lia_corr_pkg", "lia_corr_reg_pkg"],
+        },
+        "per_unit": 4,
+        "extra": 3,
+    },
 }
 
 # fixed operator list, tried in this order; the first that applies is used

@@ -20,7 +20,7 @@ TB_DUTS := --dut tb_alct=lia_alct --dut tb_pattern=lia_pattern --dut tb_match=li
 	--dut tb_clct_ghost_sort=lia_clct_ghost_sort --dut tb_clct_ref_selftest=tb_clct_ref_selftest \
 	--dut tb_corr=lia_corr --dut tb_corr_input=lia_corr_input --dut tb_corr_match=lia_corr_match
 # each block's RTL file list, over which make coverage reports it, and the prefix of its mutant units
-TB_BLOCKS := --block anode=rtl/lia_alct.f: --block cathode=rtl/lia_clct.f:clct_
+TB_BLOCKS := --block anode=rtl/lia_alct.f: --block cathode=rtl/lia_clct.f:clct_ --block correlator=rtl/lia_corr.f:corr_
 ONLY ?=
 
 .PHONY: all lint lint-verilator lint-slang test elab targets clean

@@ -14,18 +14,19 @@ TB_FILELISTS := --filelist tb_alct=dv/tb_alct.f --filelist tb_pattern=dv/tb_patt
 	--filelist tb_clct_ghost_sort=dv/clct/tb_clct_ghost_sort.f \
 	--filelist tb_clct_ref_selftest=dv/clct/model/tb_clct_ref_selftest.f \
 	--filelist tb_corr=dv/tb_corr.f --filelist tb_corr_input=dv/corr/tb_corr_input.f \
-	--filelist tb_corr_match=dv/corr/tb_corr_match.f
+	--filelist tb_corr_match=dv/corr/tb_corr_match.f --filelist tb_chamber=dv/tb_chamber.f
 TB_DUTS := --dut tb_alct=lia_alct --dut tb_pattern=lia_pattern --dut tb_match=lia_match --dut tb_crc=tb_crc \
 	--dut tb_clct=lia_clct --dut tb_clct_input=lia_clct_input --dut tb_clct_pattern=lia_clct_pattern \
 	--dut tb_clct_ghost_sort=lia_clct_ghost_sort --dut tb_clct_ref_selftest=tb_clct_ref_selftest \
-	--dut tb_corr=lia_corr --dut tb_corr_input=lia_corr_input --dut tb_corr_match=lia_corr_match
+	--dut tb_corr=lia_corr --dut tb_corr_input=lia_corr_input --dut tb_corr_match=lia_corr_match \
+	--dut tb_chamber=lia_tb_chamber_blocks
 # each block's RTL file list, over which make coverage reports it, and the prefix of its mutant units
 TB_BLOCKS := --block anode=rtl/lia_alct.f: --block cathode=rtl/lia_clct.f:clct_ --block correlator=rtl/lia_corr.f:corr_
 ONLY ?=
 
 .PHONY: all lint lint-verilator lint-slang test elab targets clean
 .PHONY: lint-alct lint-clct lint-verilator-alct lint-verilator-clct lint-slang-alct lint-slang-clct
-.PHONY: elab-alct elab-clct test-clct test-corr
+.PHONY: elab-alct elab-clct test-clct test-corr test-chamber
 .PHONY: lint-corr lint-verilator-corr lint-slang-corr elab-corr
 
 all: lint test elab
@@ -95,6 +96,13 @@ test-corr:
 	grep -E '^tb_corr' dv/tests/tests.lst > $(BUILD)/test-corr/tests.lst
 	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/run_tests.py --build $(BUILD)/test-corr \
 	  --list $(BUILD)/test-corr/tests.lst --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) --only '$(ONLY)'
+
+# the three blocks on one chip: the chamber tests from the common list
+test-chamber:
+	mkdir -p $(BUILD)/test-chamber
+	grep -E '^tb_chamber' dv/tests/tests.lst > $(BUILD)/test-chamber/tests.lst
+	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/run_tests.py --build $(BUILD)/test-chamber \
+	  --list $(BUILD)/test-chamber/tests.lst --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) --only '$(ONLY)'
 
 targets:
 	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/run_tests.py --build $(BUILD)/targets \

@@ -450,7 +450,10 @@ and saturate. A write of any value clears a counter, and a clear wins over an in
 CNT_PRETRIG counts BX with at least one pre-trigger, CNT_CLCT counts valid CLCTs on ``o_clct``,
 CNT_SKIPPED counts ring entries lost as given in "Drift delay and validation", CNT_UPSET counts cycles with
 a configuration correction, CNT_AUTOMASKED counts lines newly masked by automatic detection, and
-CNT_TRIADS counts every decoded triad, masked or not, whatever the CFEB's enable. A register is read as it
+CNT_TRIADS counts every decoded triad, masked or not, whatever the CFEB's enable. A counter takes the
+pre-triggers of aligned BX ``j`` in BX ``j + 4``, when they enter the drift ring, and a CLCT in the BX in
+which it is on ``o_clct``, so a clear that takes effect in BX ``B`` keeps every pre-trigger of aligned BX
+``B - 4`` on and every CLCT sent from BX ``B`` on. A register is read as it
 stands when the read is captured, so a counter read under traffic may be one BX behind. The register
 header ``sw/lia_clct_regs.h`` lists the same addresses and fields for software.
 

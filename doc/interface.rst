@@ -630,8 +630,10 @@ counters are 32 bits and saturate. A write of any value clears a counter, and a 
 increment in the same cycle. CNT_PRETRIG counts BX with at least one pre-trigger, CNT_LCT counts valid
 LCTs on ``o_lct``, CNT_L1A counts accepted L1A strobes, CNT_EVENTS_SENT counts events whose last word was
 accepted, CNT_UPSET counts cycles with a configuration correction and CNT_AUTOMASKED counts channels newly
-masked by automatic detection. The register header ``sw/lia_alct_regs.h`` lists the same addresses and
-fields for software.
+masked by automatic detection. A counter takes the pre-triggers of BX ``n`` in BX ``n + 2`` and an LCT in
+the BX in which it is on ``o_lct``, so a clear that takes effect in BX ``B`` keeps every pre-trigger of BX
+``B - 2`` on and every LCT sent from BX ``B`` on. The register header ``sw/lia_alct_regs.h`` lists the same
+addresses and fields for software.
 
 Raw-hit spy
 -----------

@@ -44,11 +44,16 @@ class lia_ref_trigger;
   protected bit [SETTINGS_BITS-1:0] settings_before;
   bit settings_changed[int];
 
-  // counts for counter checks
+  // totals as found
   int pretrig_bx_count;
   int lct_count;
   int automasked_count;
   int look_back_skipped;
+
+  // The counters take a pre-trigger of BX n in BX n + 2 and an LCT in its BX on o_lct. These counts
+  // follow them at the start of each BX, so that a clear in BX B keeps what is counted from BX B on.
+  int pretrig_counted;
+  int lct_counted;
 
   function new(lia_ref_cfg configuration);
     cfg = configuration;
@@ -92,6 +97,8 @@ class lia_ref_trigger;
     pretrig_at_output.delete();
     pretrig_bx_count = 0;
     lct_count = 0;
+    pretrig_counted = 0;
+    lct_counted = 0;
     automasked_count = 0;
     look_back_skipped = 0;
   endfunction
@@ -170,8 +177,15 @@ class lia_ref_trigger;
     if (t != last_cycle + 1) $fatal(1, "trigger model stepped out of order at cycle %0d", t);
     last_cycle = t;
     if (t % 8 == 0 && bx >= 1) finish_bx(bx - 1);
+    if (t % 8 == 0) count_bx(bx);
     condition_sample(t, wire_pins);
     if (t % 8 == 7) close_edges(bx);
+  endfunction
+
+  protected function void count_bx(int bx);
+    if (pretrig_keys.exists(bx - 2) && pretrig_keys[bx-2] != '0) pretrig_counted++;
+    if (word_at_output.exists(bx))
+      lct_counted += int'(word_at_output[bx][0]) + int'(word_at_output[bx][16]);
   endfunction
 
   protected function void condition_sample(int t, bit [MAX_CHANNELS-1:0] wire_pins);

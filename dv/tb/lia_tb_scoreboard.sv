@@ -198,8 +198,8 @@ module lia_tb_scoreboard
   // modelled value of a counter since reset
   function automatic int counter_total(int addr);
     case (addr)
-      regs.ADDR_CNT_PRETRIG: return trigger.pretrig_bx_count;
-      regs.ADDR_CNT_LCT: return trigger.lct_count;
+      regs.ADDR_CNT_PRETRIG: return trigger.pretrig_counted;
+      regs.ADDR_CNT_LCT: return trigger.lct_counted;
       regs.ADDR_CNT_L1A: return fast.accepted[lia_pkg::STROBE_L1A];
       regs.ADDR_CNT_EVENTS_SENT: return readout.count_sent;
       regs.ADDR_CNT_OVERFLOW: return readout.count_overflow;

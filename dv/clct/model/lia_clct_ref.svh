@@ -310,10 +310,13 @@ class lia_clct_ref;
     int phase = int'(t % longint'(PHASES));
     bit [MAX_LINES-1:0] pins = comparator & line_bits();
 
-    // BX boundary: output count, then writes, so a clear in the same cycle wins
+    // BX boundary: writes, then the counts of BX m. A counter takes the CLCTs on o_clct in BX m and
+    // the pre-triggers of aligned BX m - 4, which enter the drift ring then, so a clear that takes
+    // effect in BX m keeps them.
     if (phase == 0) begin
-      if (clcts_of.exists(m)) count_clct += longint'(clcts_of[m]);
       apply_writes(m);
+      if (clcts_of.exists(m)) count_clct += longint'(clcts_of[m]);
+      if (pretrig_of.exists(m - 4) && pretrig_of[m-4] != '0) count_pretrig++;
       settings_of[m] = settings;
       if (settings_of.exists(m - KEEP_SHORT)) settings_of.delete(m - KEEP_SHORT);
     end

@@ -43,7 +43,6 @@
     // pre-trigger on the first BX that qualifies
     pretrig_of[j] = qualified & ~qualified_previous;
     qualified_previous = qualified;
-    if (pretrig_of[j] != '0) count_pretrig++;
   endfunction
 
   // ring, validation, ghost cancellation and sort of validation BX v, once BX v + 4 has ended

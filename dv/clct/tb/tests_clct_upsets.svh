@@ -401,7 +401,12 @@ task automatic test_clct_tmr_write_request();
       check(!applied, $sformatf(
             "write applied after %s copy %0d was set in cycle %0d", name, copy, at));
       traffic(4, 60);
+
+      // A read under traffic returns the count at its capture, which the model has passed by the
+      // end of the scan, so the chamber is quiet for the read.
+      drain(20);
       expect_reg(ADDR_CNT_PRETRIG);
+      chamber.noise_on = 1;
     end
     check(`LIA_CLCT_TB_COPIES_AGREE(dut.u_cfg.u_access.u_tap.u_wr_req) &&
           `LIA_CLCT_TB_COPIES_AGREE(dut.u_cfg.u_access.u_hold.u_valid), $sformatf(

@@ -19,12 +19,48 @@ class lia_corr_ref;
     int count;
     alct_t seg[SEGMENTS_PER_BX];
     bit free[SEGMENTS_PER_BX];
+    longint taken_by[SEGMENTS_PER_BX];
+    bit moved;
   } alct_pair_t;
 
   typedef struct {
     int count;
     clct_t seg[SEGMENTS_PER_BX];
   } clct_pair_t;
+
+  // the search of one CLCT, kept for the testbench's cover points
+  typedef struct {
+    longint t;
+    clct_t clct;
+    bit taken;
+    bit shared;
+    longint s;
+    int slot;
+    alct_t alct;
+    bit moved;
+    longint passed_taker;
+  } search_note_t;
+
+  // what the steps of the last BX did, cleared at the start of each BX
+  typedef struct {
+    int half_width;
+    int clcts;
+    int alcts_at_clct_bx;
+    longint leaving_bx;
+    int leaving_alcts;
+    int candidates;
+    bit flushed;
+    longint flushed_segments;
+    longint flushed_clcts;
+    longint lost;
+    bit compacted[NUM_INPUTS];
+    int capture_errors[NUM_INPUTS];
+    int bxn_checked[NUM_INPUTS];
+    int bxn_diff[NUM_INPUTS];
+  } step_note_t;
+
+  search_note_t searches[$];
+  step_note_t   note;
 
   // LCTs of one aligned BX formed by its CLCTs, in the order clct0, clct1
   typedef struct {
@@ -141,6 +177,22 @@ class lia_corr_ref;
     formed_alct_only = 0;
     formed_clct_only = 0;
     merge_losses = 0;
+    clear_note();
+  endfunction
+
+  function void clear_note();
+    searches.delete();
+    note = '{default: 0};
+    note.leaving_bx = -1;
+  endfunction
+
+  // segments delivered and LCTs formed that are still waiting for the matching or the merge
+  function int waiting();
+    int count = 0;
+    foreach (alcts_of[s]) count += alcts_of[s].count;
+    foreach (clcts_of[t]) count += clcts_of[t].count;
+    foreach (clct_lcts_of[t]) count += clct_lcts_of[t].count;
+    return count;
   endfunction
 
   function longint current_cycle();
@@ -360,6 +412,7 @@ class lia_corr_ref;
     end
 
     // BX k starts: LCTs sent, the BX counter of k - 1, then the steps dated to k
+    clear_note();
     count_output(k);
     fast.settings  = settings.cfg.fast;
     fast.step(int'(t), bx0, bc_reset, 1'b0, resync, 1'b0);

@@ -30,12 +30,14 @@
     if (!c.enable) return;
     if (word != pin(n, sample - 1)) begin
       count_capture_error[n]++;
+      note.capture_errors[n]++;
       set  = 1;
       word = '0;
     end
 
     check_bxn = c.bxn_check && m >= longint'(c.bxn_diff);
     if (check_bxn) expected_bxn = SEG_BXN_W'(bxn_of(m - longint'(c.bxn_diff)));
+    note.bxn_diff[n] = int'(c.bxn_diff);
 
     if (n == INPUT_ALCT) begin
       alct_word_t segments = word[ALCT_WORD_W-1:0];
@@ -53,11 +55,14 @@
           count_bxn_error[n]++;
           set = 1;
         end
+        if (i == 1 && pair.count == 0 && slots[0].valid) pair.moved = 1;
         pair.seg[pair.count] = slots[i];
         pair.free[pair.count] = 1;
+        pair.taken_by[pair.count] = -1;
         pair.count++;
       end
       delivered = pair.count;
+      if (pair.moved) note.compacted[n] = 1;
       if (pair.count > 0) alcts_of[aligned] = pair;
     end else begin
       clct_word_t segments = word;
@@ -75,6 +80,7 @@
           count_bxn_error[n]++;
           set = 1;
         end
+        if (i == 1 && pair.count == 0 && slots[0].valid) note.compacted[n] = 1;
         pair.seg[pair.count] = slots[i];
         pair.count++;
       end
@@ -82,15 +88,20 @@
       if (pair.count > 0) clcts_of[aligned] = pair;
     end
     count_segments_in[n] += longint'(delivered);
+    if (check_bxn) note.bxn_checked[n] += delivered;
   endfunction
 
   // everything delivered before the change leaves: waiting segments are flushed, formed LCTs lost
   protected function void flush();
     flushes++;
-    foreach (clcts_of[t]) count_flushed += longint'(clcts_of[t].count);
+    note.flushed = 1;
+    foreach (clcts_of[t]) note.flushed_clcts += longint'(clcts_of[t].count);
+    note.flushed_segments = note.flushed_clcts;
     foreach (alcts_of[s])
-    for (int i = 0; i < alcts_of[s].count; i++) if (alcts_of[s].free[i]) count_flushed++;
-    foreach (clct_lcts_of[t]) count_lost += longint'(clct_lcts_of[t].count);
+    for (int i = 0; i < alcts_of[s].count; i++) if (alcts_of[s].free[i]) note.flushed_segments++;
+    foreach (clct_lcts_of[t]) note.lost += longint'(clct_lcts_of[t].count);
+    count_flushed += note.flushed_segments;
+    count_lost += note.lost;
     clcts_of.delete();
     alcts_of.delete();
     clct_lcts_of.delete();

@@ -43,16 +43,26 @@
   endfunction
 
   // first free ALCT for a CLCT of aligned BX t: s = t, t-1, t+1, ... t-h, t+h, slot 0 before slot 1
-  protected function bit take_alct(longint t, int h, output alct_t alct);
+  protected function bit take_alct(longint t, int h, output alct_t alct,
+                                   inout search_note_t search);
     for (int d = 0; d <= h; d++) begin
       for (int side = 0; side < 2; side++) begin
         longint s = (side == 0) ? t - d : t + d;
         if (d == 0 && side == 1) continue;
         if (!alcts_of.exists(s)) continue;
         for (int i = 0; i < alcts_of[s].count; i++) begin
-          if (!alcts_of[s].free[i]) continue;
+          if (!alcts_of[s].free[i]) begin
+            search.passed_taker = alcts_of[s].taken_by[i];
+            continue;
+          end
           alcts_of[s].free[i] = 0;
+          alcts_of[s].taken_by[i] = t;
           alct = alcts_of[s].seg[i];
+          search.taken = 1;
+          search.s = s;
+          search.slot = i;
+          search.alct = alct;
+          search.moved = alcts_of[s].moved && i == 0;
           return 1;
         end
       end
@@ -73,15 +83,23 @@
     foreach (clcts_of[a])
     if (a < t) $fatal(1, "correlator model kept the CLCTs of aligned BX %0d past BX %0d", a, k);
 
+    note.half_width = h;
+    note.leaving_bx = s;
     if (clcts_of.exists(t)) begin
       clct_lcts_t formed;
       alct_t first_alct = '0;
       bit first_taken = 0;
       formed.count = 0;
+      note.clcts = clcts_of[t].count;
+      note.alcts_at_clct_bx = alcts_of.exists(t) ? alcts_of[t].count : 0;
       for (int i = 0; i < clcts_of[t].count; i++) begin
         clct_t clct = clcts_of[t].seg[i];
         alct_t alct;
-        if (take_alct(t, h, alct)) begin
+        search_note_t search = '{default: 0};
+        search.t = t;
+        search.clct = clct;
+        search.passed_taker = -1;
+        if (take_alct(t, h, alct, search)) begin
           formed.lct[formed.count++] = matched_lct(alct, clct);
           formed_matched++;
           if (i == 0) begin
@@ -92,10 +110,13 @@
           formed.lct[formed.count++] = matched_lct(first_alct, clct);
           formed_matched++;
           formed_shared++;
+          search.shared = 1;
+          search.alct = first_alct;
         end else if (c.clct_only) begin
           formed.lct[formed.count++] = clct_only_lct(clct);
           formed_clct_only++;
         end else count_unmatched[INPUT_CLCT]++;
+        searches.push_back(search);
       end
       clcts_of.delete(t);
       if (formed.count > 0) clct_lcts_of[t] = formed;
@@ -115,6 +136,7 @@
       clct_lcts_of.delete(s);
     end
     if (alcts_of.exists(s)) begin
+      note.leaving_alcts = alcts_of[s].count;
       for (int i = 0; i < alcts_of[s].count; i++) begin
         if (!alcts_of[s].free[i]) continue;
         if (alct_only) begin
@@ -124,6 +146,8 @@
       end
       alcts_of.delete(s);
     end
+
+    note.candidates = candidates.size();
 
     // best first, the earlier candidate on a tie
     for (int rank = 0; rank < 2 && candidates.size() > 0; rank++) begin

@@ -164,6 +164,7 @@ lia_corr_tb_source source;
   `include "lia_corr_tb_tasks.svh"
   `include "tests_corr_random.svh"
   `include "tests_corr_directed.svh"
+  `include "lia_corr_tb_cover.svh"
 
   task automatic run_test(string name);
     bit handled = 0;
@@ -171,6 +172,7 @@ lia_corr_tb_source source;
     start_reset(12);
     corr_random_test(name, handled);
     if (!handled) corr_directed_test(name, handled);
+    if (!handled) corr_cover_test(name, handled);
     if (!handled) begin
       $display("TEST %s FAILED: unknown test", name);
       $fatal(1, "unknown test");

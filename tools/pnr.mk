@@ -1,5 +1,6 @@
-# blocks laid out at reduced size: the anode with two slices, the cathode with two CFEBs
-PNR_BLOCKS := alct clct
+# the anode is laid out with two slices and the cathode with two CFEBs, the
+# correlator whole, because it has no size define
+PNR_BLOCKS := alct clct corr
 
 PNR_TOP_alct := lia_alct
 PNR_SIZE_DEFINE_alct := LIA_NUM_SLICES
@@ -20,6 +21,16 @@ PNR_MACROS_clct :=
 PNR_FOLDER_clct := pnr-clct
 PNR_TESTBENCH_clct := tb_netlist_clct
 PNR_MODELS_clct :=
+
+PNR_TOP_corr := lia_corr
+PNR_SIZE_DEFINE_corr :=
+PNR_SIZE_corr :=
+PNR_FILELIST_corr := rtl/lia_corr.f
+PNR_CONFIG_corr := syn/lia_corr_config.mk
+PNR_MACROS_corr :=
+PNR_FOLDER_corr := pnr-corr
+PNR_TESTBENCH_corr := tb_netlist_corr
+PNR_MODELS_corr :=
 
 # folders and files of block $(1)
 pnr_dir = $(abspath $(BUILD))/$(PNR_FOLDER_$(1))
@@ -77,7 +88,7 @@ define equiv_run
 	cp $(3) $(call pnr_dir,$(1))/equiv-$(2)/in/net.v
 	cp -r $(call pnr_dir,$(1))/synth/stages $(call pnr_dir,$(1))/equiv-$(2)/in/stages
 	$(SYNTH) ref --top $(PNR_TOP_$(1)) $(addprefix --lib ,$(call pnr_libs,$(1))) -I rtl -D LIA_ASAP7_MACROS=1 \
-	  -D $(PNR_SIZE_DEFINE_$(1))=$(PNR_SIZE_$(1)) -o $(call pnr_dir,$(1))/equiv-$(2)/in/ref.v \
+	  $(if $(PNR_SIZE_DEFINE_$(1)),-D $(PNR_SIZE_DEFINE_$(1))=$(PNR_SIZE_$(1))) -o $(call pnr_dir,$(1))/equiv-$(2)/in/ref.v \
 	  --findings $(call pnr_dir,$(1))/equiv-$(2)/in/findings.txt $(call pnr_sources,$(1)) \
 	  > $(call pnr_dir,$(1))/equiv-$(2)/ref.log 2>&1
 	{ echo "input_paths:"; \

@@ -1,7 +1,9 @@
 module lia_corr_match
   import lia_common_pkg::*;
   import lia_corr_pkg::*;
-(
+#(
+    parameter int HALF_WIDTH_LIMIT = MAX_HALF_WIDTH
+) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
     input  logic          [        PHASE_W-1:0] i_phase,
@@ -22,15 +24,17 @@ module lia_corr_match
   localparam logic [PHASE_W-1:0] LCT_PHASE = 3'd4;
   localparam logic [PHASE_W-1:0] FLUSH_PHASE = 3'd1;
 
+  localparam int WINDOW_ENTRIES = 2 * HALF_WIDTH_LIMIT + 1;
+
   // the last entry is used only in the BX of a change of half_width, where it keeps the pair that
   // the shorter line would push out before the flush counts it
-  localparam int CLCT_LINE_SLOTS = MAX_HALF_WIDTH + 1;
-  localparam int CANDIDATES = WINDOW_SLOTS * SEGMENTS_PER_BX;
+  localparam int CLCT_LINE_SLOTS = HALF_WIDTH_LIMIT + 1;
+  localparam int CANDIDATES = WINDOW_ENTRIES * SEGMENTS_PER_BX;
   localparam int PENDING_SEGMENTS = CANDIDATES + (CLCT_LINE_SLOTS + 1) * SEGMENTS_PER_BX;
 
   typedef alct_t [SEGMENTS_PER_BX-1:0] alct_pair_t;
   typedef clct_t [SEGMENTS_PER_BX-1:0] clct_pair_t;
-  typedef logic [WINDOW_SLOTS-1:0][SEGMENTS_PER_BX-1:0] window_mask_t;
+  typedef logic [WINDOW_ENTRIES-1:0][SEGMENTS_PER_BX-1:0] window_mask_t;
 
   // window age of search position p: s = t, t-1, t+1, ..., age 0 is the newest ALCT pair
   function automatic int search_age(int position, int width);
@@ -61,7 +65,7 @@ module lia_corr_match
                                              logic [HALF_WIDTH_W-1:0] width);
     window_mask_t mask;
     mask = '0;
-    for (int w = 0; w <= MAX_HALF_WIDTH; w++) begin
+    for (int w = 0; w <= HALF_WIDTH_LIMIT; w++) begin
       if (width == HALF_WIDTH_W'(w)) begin
         for (int p = 0; p <= 2 * w; p++) begin
           for (int s = 0; s < SEGMENTS_PER_BX; s++) begin
@@ -73,10 +77,11 @@ module lia_corr_match
     return mask;
   endfunction
 
-  function automatic alct_t select_alct(alct_pair_t [WINDOW_SLOTS-1:0] window, window_mask_t mask);
+  function automatic alct_t select_alct(alct_pair_t [WINDOW_ENTRIES-1:0] window,
+                                        window_mask_t mask);
     alct_t alct;
     alct = '0;
-    for (int a = 0; a < WINDOW_SLOTS; a++) begin
+    for (int a = 0; a < WINDOW_ENTRIES; a++) begin
       for (int s = 0; s < SEGMENTS_PER_BX; s++) begin
         alct = alct | (mask[a][s] ? window[a][s] : '0);
       end
@@ -141,7 +146,7 @@ module lia_corr_match
   endfunction
 
   logic [HALF_WIDTH_W-1:0] half_width;
-  alct_pair_t [WINDOW_SLOTS-1:0] window_r;
+  alct_pair_t [WINDOW_ENTRIES-1:0] window_r;
   window_mask_t used_r;
   clct_pair_t [CLCT_LINE_SLOTS-1:0] clct_line_r;
   clct_pair_t clct_r;
@@ -157,7 +162,7 @@ module lia_corr_match
   lct_t [SEGMENTS_PER_BX-1:0] alct_lcts_r;
   match_events_t events_r;
 
-  alct_pair_t [WINDOW_SLOTS-1:0] window_next;
+  alct_pair_t [WINDOW_ENTRIES-1:0] window_next;
   window_mask_t used_next;
   clct_pair_t clct_due;
   logic [CANDIDATES-1:0] free;
@@ -177,13 +182,13 @@ module lia_corr_match
   assign half_width  = i_cfg.half_width;
 
   // window after the take
-  assign window_next = {window_r[WINDOW_SLOTS-2:0], alct_pair_t'(i_alct_pair)};
-  assign used_next   = {used_r[WINDOW_SLOTS-2:0], SEGMENTS_PER_BX'(0)};
+  assign window_next = {window_r[WINDOW_ENTRIES-2:0], alct_pair_t'(i_alct_pair)};
+  assign used_next   = {used_r[WINDOW_ENTRIES-2:0], SEGMENTS_PER_BX'(0)};
 
   // free ALCTs in search order, 2 p + slot
   always_comb begin
     free = '0;
-    for (int w = 0; w <= MAX_HALF_WIDTH; w++) begin
+    for (int w = 0; w <= HALF_WIDTH_LIMIT; w++) begin
       if (half_width == HALF_WIDTH_W'(w)) begin
         for (int p = 0; p <= 2 * w; p++) begin
           for (int s = 0; s < SEGMENTS_PER_BX; s++) begin
@@ -198,7 +203,7 @@ module lia_corr_match
   // clcts matched this BX, a zero half-width takes them as they come
   always_comb begin
     clct_due = clct_pair_t'(i_clct_pair);
-    for (int w = 1; w <= MAX_HALF_WIDTH; w++) begin
+    for (int w = 1; w <= HALF_WIDTH_LIMIT; w++) begin
       if (half_width == HALF_WIDTH_W'(w)) begin
         clct_due = clct_line_r[w-1];
       end
@@ -215,7 +220,7 @@ module lia_corr_match
   always_comb begin
     leaving = '0;
     leaving_used = '0;
-    for (int w = 0; w <= MAX_HALF_WIDTH; w++) begin
+    for (int w = 0; w <= HALF_WIDTH_LIMIT; w++) begin
       if (half_width == HALF_WIDTH_W'(w)) begin
         leaving = window_r[2*w];
         leaving_used = used_r[2*w];
@@ -262,7 +267,7 @@ module lia_corr_match
 
   // segments still waiting, for the flush count
   always_comb begin
-    for (int a = 0; a < WINDOW_SLOTS; a++) begin
+    for (int a = 0; a < WINDOW_ENTRIES; a++) begin
       for (int s = 0; s < SEGMENTS_PER_BX; s++) begin
         pending[SEGMENTS_PER_BX*a+s] = window_r[a][s].valid && !used_r[a][s];
       end
@@ -288,7 +293,7 @@ module lia_corr_match
     end else if (i_phase == USED_PHASE) begin
       used_r <= used_r | taken0_r | taken1;
     end else if (i_phase == LCT_PHASE) begin
-      for (int a = 0; a < WINDOW_SLOTS; a++) begin
+      for (int a = 0; a < WINDOW_ENTRIES; a++) begin
         if (a == 2 * int'(half_width)) begin
           window_r[a] <= '0;
           used_r[a]   <= '0;
@@ -386,7 +391,7 @@ module lia_corr_match
   logic [PHASE_W-1:0] phase_previous_r;
   logic flush_previous_r;
   logic [HALF_WIDTH_W-1:0] half_width_previous_r;
-  alct_pair_t [WINDOW_SLOTS-1:0] window_previous_r;
+  alct_pair_t [WINDOW_ENTRIES-1:0] window_previous_r;
   clct_pair_t [CLCT_LINE_SLOTS-1:0] clct_line_previous_r;
   lct_t [SEGMENTS_PER_BX-1:0] clct_lcts_previous_r;
   lct_t [SEGMENTS_PER_BX-1:0] alct_lcts_previous_r;
@@ -414,7 +419,7 @@ module lia_corr_match
   always_comb begin
     window_kept = 1'b1;
     beyond_edge_empty = 1'b1;
-    for (int a = 0; a < WINDOW_SLOTS; a++) begin
+    for (int a = 0; a < WINDOW_ENTRIES; a++) begin
       for (int s = 0; s < SEGMENTS_PER_BX; s++) begin
         window_valid[a][s] = window_r[a][s].valid;
       end

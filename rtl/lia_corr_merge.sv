@@ -1,7 +1,9 @@
 module lia_corr_merge
   import lia_common_pkg::*;
   import lia_corr_pkg::*;
-(
+#(
+    parameter int HALF_WIDTH_LIMIT = MAX_HALF_WIDTH
+) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
     input  logic          [        PHASE_W-1:0] i_phase,
@@ -21,7 +23,7 @@ module lia_corr_merge
   localparam logic [PHASE_W-1:0] LCT_FIRST_PHASE = OUTPUT_PHASE + 1'b1;
 
   localparam int CANDIDATES = 2 * SEGMENTS_PER_BX;
-  localparam int LINE_SLOTS = MAX_HALF_WIDTH;
+  localparam int LINE_SLOTS = HALF_WIDTH_LIMIT;
 
   typedef lct_t [SEGMENTS_PER_BX-1:0] lct_pair_t;
 
@@ -55,7 +57,7 @@ module lia_corr_merge
   // clct-side lcts formed half_width BX ago, zero delay takes them as they come
   always_comb begin
     delayed = i_clct_lcts;
-    for (int w = 1; w <= MAX_HALF_WIDTH; w++) begin
+    for (int w = 1; w <= HALF_WIDTH_LIMIT; w++) begin
       if (i_half_width == HALF_WIDTH_W'(w)) begin
         delayed = line_r[w-1];
       end

@@ -1,4 +1,5 @@
 `include "lia_defines.svh"
+`include "lia_tb_pins.svh"
 
 module tb_alct;
 
@@ -117,35 +118,13 @@ lia_tb_discriminator discriminator;
     discriminator = new(NUM_CHANNELS);
     chamber = new(discriminator, NUM_SLICES);
     strobes = new();
-    u_jtag = new();
-    fork
-      u_jtag.run();
-    join_none
   end
 
-  // TAP pins in the middle of each cycle, so that the block samples them as if set at the edge
-  always @(posedge clk) begin
-    ->u_jtag.tick;
-  end
-
-  always @(negedge clk) begin
-    jtag_tck = u_jtag.tck;
-    jtag_tms = u_jtag.tms;
-    jtag_tdi = u_jtag.tdi;
-    jtag_trst_n = u_jtag.trst_n;
-    u_jtag.tdo = jtag_tdo;
-    u_jtag.tdo_en = jtag_tdo_en;
-    u_jtag.block_rst_n = rst_n;
-    u_jtag.block_cycle = cycle;
-  end
+  `LIA_TB_JTAG_PINS(u_jtag, jtag)
 
   // pins of the next cycle; random levels while in reset
   always @(posedge clk) begin
-    cycles_run++;
-    if (cycles_run > watchdog_limit) begin
-      $display("TEST %s FAILED: cycle watchdog after %0d cycles", test_name, cycles_run);
-      $fatal(1, "watchdog");
-    end
+    `LIA_TB_WATCHDOG
     if (reset_left > 0) begin
       reset_left--;
       rst_n <= 1'b0;
@@ -202,10 +181,7 @@ lia_tb_discriminator discriminator;
   `include "lia_tb_tests.svh"
 
   initial begin
-    automatic int seed = 1;
-    void'($value$plusargs("TEST=%s", test_name));
-    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-    void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
+    `LIA_TB_PLUSARGS
     run_test(test_name);
   end
 

@@ -53,15 +53,15 @@ module lia_corr_cfg_counters
   // clears of these two groups act 1 and 4 cycles after the apply cycle, 8 c - 1.
   localparam int EVENT_CLEAR_DELAY = 1;
   localparam int SAMPLE_CLEAR_DELAY = 4;
+  localparam logic [NUM_OFFSETS-1:0] SAMPLE_COUNTERS =
+      (NUM_OFFSETS'((1 << NUM_STROBES) - 1) << GLITCH) |
+      (NUM_OFFSETS'((1 << NUM_STROBES) - 1) << TOO_WIDE) |
+      (NUM_OFFSETS'((1 << (TRANSITIONS_LAST - TRANSITIONS)) - 1) << TRANSITIONS);
 
   // offsets without a counter leave their clears unread
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_OFFSETS-1:0] clear;
-  logic [NUM_OFFSETS-1:0] clear_now;
-  logic [NUM_OFFSETS-1:0] clear_events;
-  logic [NUM_OFFSETS-1:0] clear_samples;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [SAMPLE_CLEAR_DELAY:1] apply_late_r;
   logic [NUM_EVENTS-1:0][EVENT_INC_W-1:0] event_inc;
 
   input_events_t [NUM_INPUTS-1:0] input_events_r;
@@ -99,58 +99,20 @@ module lia_corr_cfg_counters
   // counter clears
   // The late clears decode the address of the write, which the write hold keeps until the next
   // write, hundreds of cycles later. CNT_UPSET keeps the delay of the common unit.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      apply_late_r <= '0;
-    end else begin
-      apply_late_r <= {apply_late_r[SAMPLE_CLEAR_DELAY-1:1], i_apply};
-    end
-  end
-
   lia_cfg_clear #(
       .OFFSET_W(OFFSET_W),
       .BASE(LIA_CORR_REG_CNT_ALCT_IN),
-      .UPSET(UPSET)
+      .UPSET(UPSET),
+      .DELAY(EVENT_CLEAR_DELAY),
+      .LATE_DELAY(SAMPLE_CLEAR_DELAY),
+      .LATE(SAMPLE_COUNTERS)
   ) u_clear (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_apply(i_apply),
       .i_addr (i_addr),
-      .o_clear(clear_now)
+      .o_clear(clear)
   );
-
-  lia_cfg_clear #(
-      .OFFSET_W(OFFSET_W),
-      .BASE(LIA_CORR_REG_CNT_ALCT_IN),
-      .UPSET(UPSET)
-  ) u_clear_events (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_apply(apply_late_r[EVENT_CLEAR_DELAY]),
-      .i_addr (i_addr),
-      .o_clear(clear_events)
-  );
-
-  lia_cfg_clear #(
-      .OFFSET_W(OFFSET_W),
-      .BASE(LIA_CORR_REG_CNT_ALCT_IN),
-      .UPSET(UPSET)
-  ) u_clear_samples (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_apply(apply_late_r[SAMPLE_CLEAR_DELAY]),
-      .i_addr (i_addr),
-      .o_clear(clear_samples)
-  );
-
-  always_comb begin
-    clear = clear_events;
-    clear[UPSET] = clear_now[UPSET];
-    clear[GLITCH+:NUM_STROBES] = clear_samples[GLITCH+:NUM_STROBES];
-    clear[TOO_WIDE+:NUM_STROBES] = clear_samples[TOO_WIDE+:NUM_STROBES];
-    clear[TRANSITIONS+:TRANSITIONS_LAST-TRANSITIONS] =
-        clear_samples[TRANSITIONS+:TRANSITIONS_LAST-TRANSITIONS];
-  end
 
   // block event counters
   always_comb begin

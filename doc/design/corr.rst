@@ -398,7 +398,8 @@ addresses without a counter, strobes 2 and 4 among them, read as zero without fl
 A counter write applied in cycle ``8 c - 1`` must remove the counts dated before BX ``c`` and keep the
 later ones, and a clear wins over an increment in the same cycle. The counts reach their counters at
 different cycles, so the clear is timed per group. The write address stays in the hold until the next write,
-so a delayed copy of the apply strobe is decoded with it by a second and third ``lia_cfg_clear``.
+so ``lia_cfg_clear`` decodes it with a delayed copy of the apply strobe, one cycle late for most counters
+(parameter DELAY) and four cycles late for the counters marked in LATE (LATE_DELAY).
 
 .. list-table::
    :header-rows: 1

@@ -1,4 +1,5 @@
 `include "lia_defines.svh"
+`include "lia_tb_pins.svh"
 
 module tb_chamber;
 
@@ -141,33 +142,11 @@ lia_tb_pkg::lia_tb_discriminator discriminator;
     clct_sb = new(NUM_CFEBS, front);
     lct_sb = new(NUM_WIRE_GROUPS, NUM_HALF_STRIPS);
     strobes = new();
-    foreach (jtag[b]) jtag[b] = new();
-    fork
-      jtag[ANODE].run();
-      jtag[CATHODE].run();
-      jtag[CORRELATOR].run();
-    join_none
   end
 
-  // TAP pins in the middle of each cycle, so that the blocks sample them as if set at the edge
-  always @(posedge clk) begin
-    foreach (jtag[b]) begin
-      ->jtag[b].tick;
-    end
-  end
-
-  always @(negedge clk) begin
-    foreach (jtag[b]) begin
-      jtag_tck[b] = jtag[b].tck;
-      jtag_tms[b] = jtag[b].tms;
-      jtag_tdi[b] = jtag[b].tdi;
-      jtag_trst_n[b] = jtag[b].trst_n;
-      jtag[b].tdo = jtag_tdo[b];
-      jtag[b].tdo_en = jtag_tdo_en[b];
-      jtag[b].block_rst_n = rst_n;
-      jtag[b].block_cycle = cycle;
-    end
-  end
+  `LIA_TB_JTAG_PINS(jtag[ANODE], jtag, [ANODE])
+  `LIA_TB_JTAG_PINS(jtag[CATHODE], jtag, [CATHODE])
+  `LIA_TB_JTAG_PINS(jtag[CORRELATOR], jtag, [CORRELATOR])
 
   // segment words that the anode and cathode models predict, as the correlator model's pins
   int prediction_errors = 0;
@@ -183,11 +162,7 @@ lia_tb_pkg::lia_tb_discriminator discriminator;
 
   // pins of the next cycle, random in reset, and the same pins to the models
   always @(posedge clk) begin
-    cycles_run++;
-    if (cycles_run > watchdog_limit) begin
-      $display("TEST %s FAILED: cycle watchdog after %0d cycles", test_name, cycles_run);
-      $fatal(1, "watchdog");
-    end
+    `LIA_TB_WATCHDOG
     take_writes();
     if (reset_left > 0) begin
       reset_left--;
@@ -287,10 +262,7 @@ lia_tb_pkg::lia_tb_discriminator discriminator;
   `include "tests_chamber.svh"
 
   initial begin
-    automatic int seed = 1;
-    void'($value$plusargs("TEST=%s", test_name));
-    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-    void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
+    `LIA_TB_PLUSARGS
     run_test(test_name);
   end
 

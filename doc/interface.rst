@@ -417,8 +417,10 @@ dump mode.
 
 The flags in H2 are ``overflow`` (the event is empty because eight events with data were pending),
 ``lost`` (an L1A was lost since the previous event was created), ``bx0_error`` (the sticky BX0 error flag
-when the L1A arrived) and ``upset`` (the sticky configuration upset flag when the L1A arrived). An overflow
-event is H0, H1, H2, T0 and T1 with a word count of 5.
+when the L1A arrived) and ``upset`` (the sticky configuration upset flag when the L1A arrived). For an L1A
+dated to BX ``l``, ``upset`` is set when a configuration correction came in a cycle up to phase 1 of BX
+``l + 1`` and no clear of the flag took effect after that cycle and by BX ``l + 1``. An overflow event is
+H0, H1, H2, T0 and T1 with a word count of 5.
 
 T1 is the CRC-32 of IEEE 802.3 over the words H0 to T0. It equals zlib's ``crc32`` of the byte string in
 which each word is taken little-endian (least significant byte first).

@@ -267,7 +267,10 @@ module lia_tb_scoreboard
     end
     word = lct_by_pretrig.exists(bx) ? lct_by_pretrig[bx] : '0;
     readout.cfg = in_effect.cfg;
-    readout.step_bx(bx, hits, word, records[bx], upset_at(8 * bx + 12));
+
+    // The header takes the upset flag with the corrections up to phase 1 of BX bx + 1, three
+    // cycles before the notice, and with a clear that takes effect in that BX.
+    readout.step_bx(bx, hits, word, records[bx], upset_at(8 * bx + 9));
     if (lct_by_pretrig.exists(bx - 1100)) lct_by_pretrig.delete(bx - 1100);
     if (trigger.automask_for_bx.exists(bx) && trigger.automask_for_bx[bx] != '0)
       automask_at[bx] = trigger.automask_for_bx[bx];

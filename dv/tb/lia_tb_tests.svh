@@ -1385,6 +1385,7 @@ task automatic test_cfg_counter_clear_increment();
 endtask
 
 `include "tests_upsets.svh"
+`include "tests_counter_boundary.svh"
 
 task automatic run_test(string name);
   start_reset(12);
@@ -1500,6 +1501,8 @@ task automatic run_test(string name);
       changes_test(name, handled);
       if (handled) return;
       upsets_test(name, handled);
+      if (handled) return;
+      counter_boundary_test(name, handled);
       if (handled) return;
       $display("TEST %s FAILED: unknown test", name);
       $fatal(1, "unknown test");

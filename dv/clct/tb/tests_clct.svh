@@ -1597,6 +1597,8 @@ task automatic run_test(string name);
       bit handled;
       clct_upsets_test(name, handled);
       if (handled) return;
+      clct_counter_boundary_test(name, handled);
+      if (handled) return;
       $display("TEST %s FAILED: unknown test", name);
       $fatal(1, "unknown test");
     end

@@ -49,8 +49,9 @@ def read_waivers(path):
 
 def copy_tree(root, copy):
     shutil.rmtree(copy, ignore_errors=True)
-    # the header tests read the register headers of sw
-    for folder in ("rtl", "dv", "sw"):
+    # the header tests read the register headers of sw, and the correlator testbench binds the
+    # property module of its proofs from formal
+    for folder in ("rtl", "dv", "sw", "formal"):
         shutil.copytree(os.path.join(root, folder), os.path.join(copy, folder))
     os.makedirs(os.path.join(copy, "logs"))
 

@@ -144,6 +144,7 @@ lia_corr_tb_source source;
   `include "lia_corr_tb_tasks.svh"
   `include "tests_corr_random.svh"
   `include "tests_corr_directed.svh"
+  `include "tests_corr_mutants.svh"
   `include "lia_corr_tb_cover.svh"
 
   task automatic run_test(string name);
@@ -152,6 +153,7 @@ lia_corr_tb_source source;
     start_reset(12);
     corr_random_test(name, handled);
     if (!handled) corr_directed_test(name, handled);
+    if (!handled) corr_mutant_test(name, handled);
     if (!handled) corr_cover_test(name, handled);
     if (!handled) begin
       $display("TEST %s FAILED: unknown test", name);

@@ -30,9 +30,11 @@ def mutate(row, root, work):
     os.makedirs(os.path.join(work, "mutant"), exist_ok=True)
     with open(os.path.join(work, "mutant", os.path.basename(row["file"])), "w") as handle:
         handle.writelines(lines)
-    link = os.path.join(work, "rtl")
-    if not os.path.islink(link):
-        os.symlink(os.path.join(root, "rtl"), link)
+    # a proof may read a harness of its own from dv beside the RTL
+    for folder in ("rtl", "dv"):
+        link = os.path.join(work, folder)
+        if not os.path.islink(link):
+            os.symlink(os.path.join(root, folder), link)
     return True
 
 

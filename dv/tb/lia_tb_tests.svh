@@ -1141,26 +1141,114 @@ task automatic test_cfg_header();
   finish_test();
 endtask
 
+logic [MAX_CHANNELS-1:0] upset_value;
+
+// A test asks for a force, and the processes below make it in the same time step. They never wait,
+// because Verilator evaluates the logic behind a signal forced from a waiting process again at
+// every scheduling step, which made coverage runs several times slower.
+localparam int FORCE_FLIP = 0;
+localparam int FORCE_VOTE = 1;
+localparam int FORCE_LOAD = 2;
+localparam int FORCE_RELEASE = 3;
+
+localparam int FORCE_SCRATCH = 0;
+localparam int FORCE_TRIG_CTRL = 1;
+localparam int FORCE_ORBIT = 2;
+localparam int FORCE_PHASE = 3;
+localparam int FORCE_BXN = 4;
+localparam int FORCE_L1A_COUNT = 5;
+localparam int FORCE_QUEUE_STATE = 6;
+localparam int FORCE_AUTOMASK = 7;
+localparam int FORCE_HOLD_VALID = 8;
+localparam int FORCE_WRITE_REQUEST = 9;
+
+int force_requests = 0;
+int force_request_unit;
+int force_request_copy;
+int force_request_action;
+logic [MAX_CHANNELS-1:0] force_flip_value;
+logic [MAX_CHANNELS-1:0] force_vote_value;
+
+`define LIA_TB_FORCE_REQUEST(unit, copy, action) \
+    begin \
+      force_request_unit = (unit); \
+      force_request_copy = (copy); \
+      force_request_action = (action); \
+      force_requests++; \
+    end
+
+// a force released at once leaves the flipped value in the copy until its next clock edge
+`define LIA_TB_FLIP_COPY(path) \
+    begin \
+      force_flip_value = upset_value; \
+      force path = force_flip_value[$bits(path)-1:0]; \
+      release path; \
+    end
+
+`define LIA_TB_FLIP_AGENT(unit, path) \
+    always @(force_requests) \
+      if (force_request_unit == (unit) && force_request_action == FORCE_FLIP) \
+        case (force_request_copy) \
+          0: `LIA_TB_FLIP_COPY(path.u_copy_a.copy_r) \
+          1: `LIA_TB_FLIP_COPY(path.u_copy_b.copy_r) \
+          default: `LIA_TB_FLIP_COPY(path.u_copy_c.copy_r) \
+        endcase
+
+`define LIA_TB_FORCE_COPY(path) \
+    case (force_request_action) \
+      FORCE_VOTE: begin \
+        force_vote_value = upset_value; \
+        force path.vote = force_vote_value[$bits(path.vote)-1:0]; \
+      end \
+      FORCE_LOAD: force path.i_load = 1'b1; \
+      FORCE_RELEASE: begin \
+        release path.vote; \
+        release path.i_load; \
+      end \
+      default: ; \
+    endcase
+
+`define LIA_TB_FORCE_AGENT(unit, path) \
+    always @(force_requests) \
+      if (force_request_unit == (unit)) \
+        case (force_request_copy) \
+          0: `LIA_TB_FORCE_COPY(path.u_copy_a) \
+          1: `LIA_TB_FORCE_COPY(path.u_copy_b) \
+          default: `LIA_TB_FORCE_COPY(path.u_copy_c) \
+        endcase
+
+`LIA_TB_FLIP_AGENT(FORCE_SCRATCH, dut.u_cfg.u_regs.u_scratch)
+`LIA_TB_FLIP_AGENT(FORCE_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl)
+`LIA_TB_FLIP_AGENT(FORCE_ORBIT, dut.u_cfg.u_regs.u_orbit)
+`LIA_TB_FLIP_AGENT(FORCE_PHASE, dut.u_fast.u_phase)
+`LIA_TB_FLIP_AGENT(FORCE_BXN, dut.u_fast.u_bxn)
+`LIA_TB_FLIP_AGENT(FORCE_L1A_COUNT, dut.u_fast.u_l1a_count)
+`LIA_TB_FLIP_AGENT(FORCE_QUEUE_STATE, dut.u_match.u_queue.u_state)
+`LIA_TB_FLIP_AGENT(FORCE_AUTOMASK, dut.u_input.u_automask.u_automask)
+`LIA_TB_FLIP_AGENT(FORCE_HOLD_VALID, dut.u_cfg.u_access.u_hold.u_valid)
+`LIA_TB_FLIP_AGENT(FORCE_WRITE_REQUEST, dut.u_cfg.u_access.u_tap.u_wr_req)
+`LIA_TB_FORCE_AGENT(FORCE_SCRATCH, dut.u_cfg.u_regs.u_scratch)
+`LIA_TB_FORCE_AGENT(FORCE_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl)
+`LIA_TB_FORCE_AGENT(FORCE_PHASE, dut.u_fast.u_phase)
+`LIA_TB_FORCE_AGENT(FORCE_BXN, dut.u_fast.u_bxn)
+
 // one copy of a voted register upset for one cycle: corrected, counted once, no effect
-`define LIA_TB_UPSET(path, width, bit_index, cycle_var) \
+`define LIA_TB_UPSET(unit, copy, path, width, bit_index, cycle_var) \
     begin \
       @(negedge clk); \
       upset_value = '0; \
       upset_value[width-1:0] = path; \
       upset_value[bit_index] = !upset_value[bit_index]; \
-      force path = upset_value[width-1:0]; \
+      `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_FLIP) \
       cycle_var = cycle; \
       #1; \
-      release path; \
     end
 
-logic [MAX_CHANNELS-1:0] upset_value;
-
-`define LIA_TB_UPSET_ANY(path, width, copy, bit_index, cycle_var) \
+`define LIA_TB_UPSET_ANY(unit, path, width, copy, bit_index, cycle_var) \
     case (copy) \
-      0: `LIA_TB_UPSET(path.u_copy_a.copy_r, width, bit_index, cycle_var) \
-      1: `LIA_TB_UPSET(path.u_copy_b.copy_r, width, bit_index, cycle_var) \
-      default: `LIA_TB_UPSET(path.u_copy_c.copy_r, width, bit_index, cycle_var) \
+      0: `LIA_TB_UPSET(unit, 0, path.u_copy_a.copy_r, width, bit_index, cycle_var) \
+      1: `LIA_TB_UPSET(unit, 1, path.u_copy_b.copy_r, width, bit_index, cycle_var) \
+      default: `LIA_TB_UPSET(unit, 2, path.u_copy_c.copy_r, width, bit_index, cycle_var) \
     endcase
 
 `define LIA_TB_COPIES_AGREE(path) \
@@ -1174,7 +1262,7 @@ task automatic test_cfg_tmr_force();
   clear_counters();
   traffic(100, 25, 8);
   traffic(12, 25, 0);
-  `LIA_TB_UPSET(dut.u_cfg.u_regs.u_trig_ctrl.u_copy_b.copy_r, 16, 0, at)
+  `LIA_TB_UPSET(FORCE_TRIG_CTRL, 1, dut.u_cfg.u_regs.u_trig_ctrl.u_copy_b.copy_r, 16, 0, at)
   u_sb.upset_event(at, 1);
   @(negedge clk);
   check(
@@ -1183,7 +1271,7 @@ task automatic test_cfg_tmr_force();
   traffic(12, 25, 0);
   traffic(100, 25, 8);
   traffic(12, 25, 0);
-  `LIA_TB_UPSET(dut.u_cfg.u_regs.u_orbit.u_copy_c.copy_r, 24, 3, at)
+  `LIA_TB_UPSET(FORCE_ORBIT, 2, dut.u_cfg.u_regs.u_orbit.u_copy_c.copy_r, 24, 3, at)
   u_sb.upset_event(at, 1);
   @(negedge clk);
   check(dut.u_cfg.u_regs.u_orbit.u_copy_c.copy_r === dut.u_cfg.u_regs.u_orbit.u_copy_a.copy_r,
@@ -1191,7 +1279,7 @@ task automatic test_cfg_tmr_force();
   traffic(12, 25, 0);
   traffic(100, 25, 8);
   traffic(12, 25, 0);
-  `LIA_TB_UPSET(dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r, 32, 31, at)
+  `LIA_TB_UPSET(FORCE_SCRATCH, 0, dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r, 32, 31, at)
   u_sb.upset_event(at, 1);
   @(negedge clk);
   check(dut.u_cfg.u_regs.u_scratch.u_copy_a.copy_r === dut.u_cfg.u_regs.u_scratch.u_copy_b.copy_r,
@@ -1222,31 +1310,32 @@ task automatic upset_control(int unit, int bit_index);
   case (unit)
     0: begin
       name = "phase counter";
-      `LIA_TB_UPSET_ANY(dut.u_fast.u_phase, 3, copy, bit_index, at)
+      `LIA_TB_UPSET_ANY(FORCE_PHASE, dut.u_fast.u_phase, 3, copy, bit_index, at)
       @(negedge clk);
       agree = `LIA_TB_COPIES_AGREE(dut.u_fast.u_phase);
     end
     1: begin
       name = "BX counter";
-      `LIA_TB_UPSET_ANY(dut.u_fast.u_bxn, 12, copy, bit_index, at)
+      `LIA_TB_UPSET_ANY(FORCE_BXN, dut.u_fast.u_bxn, 12, copy, bit_index, at)
       @(negedge clk);
       agree = `LIA_TB_COPIES_AGREE(dut.u_fast.u_bxn);
     end
     2: begin
       name = "L1A counter";
-      `LIA_TB_UPSET_ANY(dut.u_fast.u_l1a_count, 24, copy, bit_index, at)
+      `LIA_TB_UPSET_ANY(FORCE_L1A_COUNT, dut.u_fast.u_l1a_count, 24, copy, bit_index, at)
       @(negedge clk);
       agree = `LIA_TB_COPIES_AGREE(dut.u_fast.u_l1a_count);
     end
     3: begin
       name = "event queue state";
-      `LIA_TB_UPSET_ANY(dut.u_match.u_queue.u_state, 26, copy, bit_index, at)
+      `LIA_TB_UPSET_ANY(FORCE_QUEUE_STATE, dut.u_match.u_queue.u_state, 26, copy, bit_index, at)
       @(negedge clk);
       agree = `LIA_TB_COPIES_AGREE(dut.u_match.u_queue.u_state);
     end
     default: begin
       name = "automatic mask";
-      `LIA_TB_UPSET_ANY(dut.u_input.u_automask.u_automask, NUM_CHANNELS, copy, bit_index, at)
+      `LIA_TB_UPSET_ANY(FORCE_AUTOMASK, dut.u_input.u_automask.u_automask, NUM_CHANNELS, copy,
+                        bit_index, at)
       @(negedge clk);
       agree = `LIA_TB_COPIES_AGREE(dut.u_input.u_automask.u_automask);
     end
@@ -1299,7 +1388,7 @@ task automatic upset_before_landing(int copy, int bit_index, int previous_bx, ou
   wait (u_sb.last_write_bx != previous_bx);
   landing = u_sb.last_write_bx;
   while (cycle < 8 * landing - 2) @(posedge clk);
-  `LIA_TB_UPSET_ANY(dut.u_cfg.u_regs.u_scratch, 32, copy, bit_index, at)
+  `LIA_TB_UPSET_ANY(FORCE_SCRATCH, dut.u_cfg.u_regs.u_scratch, 32, copy, bit_index, at)
   check(at == 8 * landing - 1, $sformatf("upset in cycle %0d, write lands at %0d", at, 8 * landing
         ));
 endtask
@@ -1373,7 +1462,7 @@ task automatic test_cfg_counter_clear_increment();
   check(status[8] === 1'b1, $sformatf("STATUS %08x without the upset flag", status));
 
   // the counter still counts a later correction
-  `LIA_TB_UPSET(dut.u_cfg.u_regs.u_scratch.u_copy_b.copy_r, 32, 5, at)
+  `LIA_TB_UPSET(FORCE_SCRATCH, 1, dut.u_cfg.u_regs.u_scratch.u_copy_b.copy_r, 32, 5, at)
   u_sb.upset_event(at, 1);
   traffic(20, 25, 8);
   // one L1A of its own, so that the run always compares an event

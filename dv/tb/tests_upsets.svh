@@ -31,9 +31,9 @@ task automatic upsets_flip(int unit, int target, output int at);
   int bit_index = $urandom_range(widths[unit] - 1, 0);
   do @(negedge clk); while (cycle < target - 1);
   case (unit)
-    0: `LIA_TB_UPSET_ANY(dut.u_cfg.u_regs.u_scratch, 32, copy, bit_index, at)
-    1: `LIA_TB_UPSET_ANY(dut.u_cfg.u_regs.u_trig_ctrl, 16, copy, bit_index, at)
-    default: `LIA_TB_UPSET_ANY(dut.u_cfg.u_regs.u_orbit, 24, copy, bit_index, at)
+    0: `LIA_TB_UPSET_ANY(FORCE_SCRATCH, dut.u_cfg.u_regs.u_scratch, 32, copy, bit_index, at)
+    1: `LIA_TB_UPSET_ANY(FORCE_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl, 16, copy, bit_index, at)
+    default: `LIA_TB_UPSET_ANY(FORCE_ORBIT, dut.u_cfg.u_regs.u_orbit, 24, copy, bit_index, at)
   endcase
   u_sb.upset_event(at, 1);
   check(at == target, $sformatf("upset in cycle %0d, aimed at %0d", at, target));
@@ -214,19 +214,19 @@ typedef struct {
 // The voter output of one copy with one bit flipped (kind 0), or its load enable asserted (kind 1),
 // from a falling edge to the next, so that exactly one rising edge sees it. The output vote is
 // compared with an untouched copy until the copies are compared again one edge later.
-`define LIA_TB_COPY_FORCE(path, forced, other, width, kind, bit_index, cycle_var, result) \
+`define LIA_TB_COPY_FORCE(unit, copy, path, forced, other, width, kind, bit_index, cycle_var, \
+                          result) \
     begin \
       upset_value = '0; \
       upset_value[width-1:0] = path.forced.vote; \
       upset_value[bit_index] ^= 1'b1; \
-      if ((kind) == 0) force path.forced.vote = upset_value[width-1:0]; \
-      else force path.forced.i_load = 1'b1; \
+      if ((kind) == 0) `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_VOTE) \
+      else `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_LOAD) \
       cycle_var = cycle + 1; \
       #1; \
       result.held = path.o_q === path.other.copy_r; \
       @(negedge clk); \
-      release path.forced.vote; \
-      release path.forced.i_load; \
+      `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_RELEASE) \
       #1; \
       result.wrong = path.forced.copy_r !== path.other.copy_r; \
       result.held &= path.o_q === path.other.copy_r; \
@@ -235,12 +235,17 @@ typedef struct {
       result.agree = `LIA_TB_COPIES_AGREE(path); \
     end
 
-`define LIA_TB_COPY_FORCE_ANY(path, width, copy, kind, bit_index, cycle_var, result) \
+`define LIA_TB_COPY_FORCE_ANY(unit, path, width, copy, kind, bit_index, cycle_var, result) \
     case (copy) \
-      0: `LIA_TB_COPY_FORCE(path, u_copy_a, u_copy_b, width, kind, bit_index, cycle_var, result) \
-      1: `LIA_TB_COPY_FORCE(path, u_copy_b, u_copy_c, width, kind, bit_index, cycle_var, result) \
+      0: \
+      `LIA_TB_COPY_FORCE(unit, 0, path, u_copy_a, u_copy_b, width, kind, bit_index, cycle_var, \
+                         result) \
+      1: \
+      `LIA_TB_COPY_FORCE(unit, 1, path, u_copy_b, u_copy_c, width, kind, bit_index, cycle_var, \
+                         result) \
       default: \
-      `LIA_TB_COPY_FORCE(path, u_copy_c, u_copy_a, width, kind, bit_index, cycle_var, result) \
+      `LIA_TB_COPY_FORCE(unit, 2, path, u_copy_c, u_copy_a, width, kind, bit_index, cycle_var, \
+                         result) \
     endcase
 
 function automatic void copy_force_check(copy_force_t result, string name, int copy, int kind,
@@ -295,12 +300,12 @@ task automatic test_cfg_tmr_vote_load();
         int kind = (round / 2) % 2;
         repeat ($urandom_range(60, 5)) @(negedge clk);
         if (round % 2 == 0) begin
-          `LIA_TB_COPY_FORCE_ANY(dut.u_cfg.u_regs.u_trig_ctrl, 16, copy, kind,
+          `LIA_TB_COPY_FORCE_ANY(FORCE_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl, 16, copy, kind,
                                  $urandom_range(15, 0), at, result)
           copy_force_check(result, "TRIG_CTRL", copy, kind, at);
         end else begin
-          `LIA_TB_COPY_FORCE_ANY(dut.u_cfg.u_regs.u_scratch, 32, copy, kind, $urandom_range(31, 0),
-                                 at, result)
+          `LIA_TB_COPY_FORCE_ANY(FORCE_SCRATCH, dut.u_cfg.u_regs.u_scratch, 32, copy, kind,
+                                 $urandom_range(31, 0), at, result)
           copy_force_check(result, "SCRATCH", copy, kind, at);
         end
         u_sb.upset_event(at, 1);
@@ -345,12 +350,13 @@ task automatic test_cfg_tmr_control_vote_load();
         repeat ($urandom_range(60, 5)) @(negedge clk);
         while (dut.u_fast.phase == DATE_PHASE) @(negedge clk);
         if (target == 0) begin
-          `LIA_TB_COPY_FORCE_ANY(dut.u_fast.u_phase, 3, copy, 0, $urandom_range(2, 0), at, result)
+          `LIA_TB_COPY_FORCE_ANY(FORCE_PHASE, dut.u_fast.u_phase, 3, copy, 0, $urandom_range(2, 0),
+                                 at, result)
           agree = `LIA_TB_FAST_AGREE;
           copy_force_check(result, "phase counter", copy, 0, at);
         end else begin
-          `LIA_TB_COPY_FORCE_ANY(dut.u_fast.u_bxn, 12, copy, target - 1, $urandom_range(11, 0), at,
-                                 result)
+          `LIA_TB_COPY_FORCE_ANY(FORCE_BXN, dut.u_fast.u_bxn, 12, copy, target - 1,
+                                 $urandom_range(11, 0), at, result)
           agree = `LIA_TB_FAST_AGREE;
           copy_force_check(result, "BX counter", copy, target - 1, at);
         end
@@ -370,19 +376,19 @@ task automatic test_cfg_tmr_control_vote_load();
 endtask
 
 // one copy of the TAP write request or of the hold's pending flag flipped once it is high
-`define LIA_TB_FLIP_HIGH(path, copy, cycle_var) \
+`define LIA_TB_FLIP_HIGH(unit, path, copy, cycle_var) \
     case (copy) \
       0: begin \
         wait (path.u_copy_a.copy_r === 1'b1); \
-        `LIA_TB_UPSET(path.u_copy_a.copy_r, 1, 0, cycle_var) \
+        `LIA_TB_UPSET(unit, 0, path.u_copy_a.copy_r, 1, 0, cycle_var) \
       end \
       1: begin \
         wait (path.u_copy_b.copy_r === 1'b1); \
-        `LIA_TB_UPSET(path.u_copy_b.copy_r, 1, 0, cycle_var) \
+        `LIA_TB_UPSET(unit, 1, path.u_copy_b.copy_r, 1, 0, cycle_var) \
       end \
       default: begin \
         wait (path.u_copy_c.copy_r === 1'b1); \
-        `LIA_TB_UPSET(path.u_copy_c.copy_r, 1, 0, cycle_var) \
+        `LIA_TB_UPSET(unit, 2, path.u_copy_c.copy_r, 1, 0, cycle_var) \
       end \
     endcase
 
@@ -404,16 +410,19 @@ task automatic test_cfg_tmr_write_request();
       bit [31:0] value = $urandom();
       fork
         write_reg(u_sb.regs.ADDR_SCRATCH, value);
-        if (pending) `LIA_TB_FLIP_HIGH(dut.u_cfg.u_access.u_hold.u_valid, copy, at)
-        else `LIA_TB_FLIP_HIGH(dut.u_cfg.u_access.u_tap.u_wr_req, copy, at)
+        if (pending)
+          `LIA_TB_FLIP_HIGH(FORCE_HOLD_VALID, dut.u_cfg.u_access.u_hold.u_valid, copy, at)
+        else `LIA_TB_FLIP_HIGH(FORCE_WRITE_REQUEST, dut.u_cfg.u_access.u_tap.u_wr_req, copy, at)
       join
       expect_config(u_sb.regs.ADDR_SCRATCH);
     end else begin
       bit applied = 0;
       u_jtag.reg_write(u_sb.regs.ADDR_CNT_L1A, '0);
       traffic(4, 20, 30);
-      if (pending) `LIA_TB_UPSET_ANY(dut.u_cfg.u_access.u_hold.u_valid, 1, copy, 0, at)
-      else `LIA_TB_UPSET_ANY(dut.u_cfg.u_access.u_tap.u_wr_req, 1, copy, 0, at)
+      if (pending)
+        `LIA_TB_UPSET_ANY(FORCE_HOLD_VALID, dut.u_cfg.u_access.u_hold.u_valid, 1, copy, 0, at)
+      else
+        `LIA_TB_UPSET_ANY(FORCE_WRITE_REQUEST, dut.u_cfg.u_access.u_tap.u_wr_req, 1, copy, 0, at)
       repeat (24) begin
         @(negedge clk);
         applied |= dut.u_cfg.u_access.o_apply !== 1'b0;

@@ -162,6 +162,11 @@ lia_clct_tb_frontend front;
   // One copy of a triplicated register is flipped between two edges when a test asks for it, so that
   // exactly one cycle is corrected. These paths and those of control_width are the only names inside
   // the design that the testbench uses.
+  //
+  // The flip is a force released at once, which leaves the flipped value in the copy until its next
+  // clock edge. The processes never wait and wake on a count of falling edges rather than on the
+  // clock, because Verilator evaluates the logic behind a forced signal again at every step on which
+  // the forcing process can run, which made coverage runs several times slower.
   `define LIA_CLCT_TB_FLIP(path) \
       begin \
         upset_width = $bits(path); \
@@ -169,23 +174,29 @@ lia_clct_tb_frontend front;
         upset_value[$bits(path)-1:0] = path; \
         upset_value[upset_bit%upset_width] = !upset_value[upset_bit%upset_width]; \
         force path = upset_value[$bits(path)-1:0]; \
-        upset_cycle = cycle; \
-        #1; \
-        upset_taken = (path === upset_value[$bits(path)-1:0]); \
         release path; \
+        upset_cycle = cycle; \
+        upset_taken = (path === upset_value[$bits(path)-1:0]); \
       end
 
+  bit upset_flipped = 0;
+  int upset_edges = 0;
+
+  always @(negedge clk) if (upset_target != -1) upset_edges++;
+
   `define LIA_CLCT_TB_UPSET_TARGET(id, path) \
-      always @(negedge clk) \
-        if (upset_target == (id)) begin \
+      always @(upset_edges) \
+        if (upset_target == (id) && !upset_flipped) begin \
           case (upset_copy) \
             0: `LIA_CLCT_TB_FLIP(path.u_copy_a.copy_r) \
             1: `LIA_CLCT_TB_FLIP(path.u_copy_b.copy_r) \
             default: `LIA_CLCT_TB_FLIP(path.u_copy_c.copy_r) \
           endcase \
-          @(negedge clk); \
+          upset_flipped = 1; \
+        end else if (upset_target == (id)) begin \
           upset_repaired = path.u_copy_a.copy_r === path.u_copy_b.copy_r && \
               path.u_copy_b.copy_r === path.u_copy_c.copy_r; \
+          upset_flipped = 0; \
           upset_target = -1; \
         end
 

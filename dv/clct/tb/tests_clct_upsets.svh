@@ -6,24 +6,104 @@ localparam int CLCT_COMMAND_CLEAR_UPSET = 0;
 logic [31:0] upsets_value;
 bit upsets_traffic_on = 0;
 
+// A test asks for a force, and the processes below make it in the same time step. They never wait,
+// because Verilator evaluates the logic behind a signal forced from a waiting process again at
+// every scheduling step, which made coverage runs several times slower.
+localparam int UPSETS_FLIP = 0;
+localparam int UPSETS_VOTE = 1;
+localparam int UPSETS_LOAD = 2;
+localparam int UPSETS_RELEASE = 3;
+
+localparam int UPSETS_SCRATCH = 0;
+localparam int UPSETS_TRIG_CTRL = 1;
+localparam int UPSETS_ORBIT = 2;
+localparam int UPSETS_HOLD_VALID = 3;
+localparam int UPSETS_WRITE_REQUEST = 4;
+localparam int UPSETS_PHASE = 5;
+localparam int UPSETS_BXN = 6;
+
+int upsets_requests = 0;
+int upsets_request_unit;
+int upsets_request_copy;
+int upsets_request_action;
+logic [31:0] upsets_flip_value;
+logic [31:0] upsets_vote_value;
+
+`define LIA_CLCT_TB_UPSETS_REQUEST(unit, copy, action) \
+    begin \
+      upsets_request_unit = (unit); \
+      upsets_request_copy = (copy); \
+      upsets_request_action = (action); \
+      upsets_requests++; \
+    end
+
+// a force released at once leaves the flipped value in the copy until its next clock edge
+`define LIA_CLCT_TB_FLIP_COPY(path) \
+    begin \
+      upsets_flip_value = upsets_value; \
+      force path = upsets_flip_value[$bits(path)-1:0]; \
+      release path; \
+    end
+
+`define LIA_CLCT_TB_FLIP_AGENT(unit, path) \
+    always @(upsets_requests) \
+      if (upsets_request_unit == (unit) && upsets_request_action == UPSETS_FLIP) \
+        case (upsets_request_copy) \
+          0: `LIA_CLCT_TB_FLIP_COPY(path.u_copy_a.copy_r) \
+          1: `LIA_CLCT_TB_FLIP_COPY(path.u_copy_b.copy_r) \
+          default: `LIA_CLCT_TB_FLIP_COPY(path.u_copy_c.copy_r) \
+        endcase
+
+`define LIA_CLCT_TB_FORCE_COPY(path) \
+    case (upsets_request_action) \
+      UPSETS_VOTE: begin \
+        upsets_vote_value = upsets_value; \
+        force path.vote = upsets_vote_value[$bits(path.vote)-1:0]; \
+      end \
+      UPSETS_LOAD: force path.i_load = 1'b1; \
+      UPSETS_RELEASE: begin \
+        release path.vote; \
+        release path.i_load; \
+      end \
+      default: ; \
+    endcase
+
+`define LIA_CLCT_TB_FORCE_AGENT(unit, path) \
+    always @(upsets_requests) \
+      if (upsets_request_unit == (unit)) \
+        case (upsets_request_copy) \
+          0: `LIA_CLCT_TB_FORCE_COPY(path.u_copy_a) \
+          1: `LIA_CLCT_TB_FORCE_COPY(path.u_copy_b) \
+          default: `LIA_CLCT_TB_FORCE_COPY(path.u_copy_c) \
+        endcase
+
+`LIA_CLCT_TB_FLIP_AGENT(UPSETS_SCRATCH, dut.u_cfg.u_regs.u_scratch)
+`LIA_CLCT_TB_FLIP_AGENT(UPSETS_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl)
+`LIA_CLCT_TB_FLIP_AGENT(UPSETS_ORBIT, dut.u_cfg.u_regs.u_fast.u_orbit)
+`LIA_CLCT_TB_FLIP_AGENT(UPSETS_HOLD_VALID, dut.u_cfg.u_access.u_hold.u_valid)
+`LIA_CLCT_TB_FLIP_AGENT(UPSETS_WRITE_REQUEST, dut.u_cfg.u_access.u_tap.u_wr_req)
+`LIA_CLCT_TB_FORCE_AGENT(UPSETS_SCRATCH, dut.u_cfg.u_regs.u_scratch)
+`LIA_CLCT_TB_FORCE_AGENT(UPSETS_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl)
+`LIA_CLCT_TB_FORCE_AGENT(UPSETS_PHASE, dut.u_fast.u_phase)
+`LIA_CLCT_TB_FORCE_AGENT(UPSETS_BXN, dut.u_fast.u_bxn)
+
 // one copy flipped for the cycle in which the macro's negedge falls
-`define LIA_CLCT_TB_UPSET_COPY(path, bit_index, cycle_var) \
+`define LIA_CLCT_TB_UPSET_COPY(unit, copy, path, bit_index, cycle_var) \
     begin \
       @(negedge clk); \
       upsets_value = '0; \
       upsets_value[$bits(path)-1:0] = path; \
       upsets_value[(bit_index)%$bits(path)] ^= 1'b1; \
-      force path = upsets_value[$bits(path)-1:0]; \
+      `LIA_CLCT_TB_UPSETS_REQUEST(unit, copy, UPSETS_FLIP) \
       cycle_var = cycle; \
       #1; \
-      release path; \
     end
 
-`define LIA_CLCT_TB_UPSET_ANY_COPY(path, copy, bit_index, cycle_var) \
+`define LIA_CLCT_TB_UPSET_ANY_COPY(unit, path, copy, bit_index, cycle_var) \
     case (copy) \
-      0: `LIA_CLCT_TB_UPSET_COPY(path.u_copy_a.copy_r, bit_index, cycle_var) \
-      1: `LIA_CLCT_TB_UPSET_COPY(path.u_copy_b.copy_r, bit_index, cycle_var) \
-      default: `LIA_CLCT_TB_UPSET_COPY(path.u_copy_c.copy_r, bit_index, cycle_var) \
+      0: `LIA_CLCT_TB_UPSET_COPY(unit, 0, path.u_copy_a.copy_r, bit_index, cycle_var) \
+      1: `LIA_CLCT_TB_UPSET_COPY(unit, 1, path.u_copy_b.copy_r, bit_index, cycle_var) \
+      default: `LIA_CLCT_TB_UPSET_COPY(unit, 2, path.u_copy_c.copy_r, bit_index, cycle_var) \
     endcase
 
 task automatic upsets_traffic();
@@ -36,9 +116,11 @@ task automatic upsets_flip(int unit, longint target, output int at);
   int bit_index = $urandom_range(31, 0);
   do @(negedge clk); while (cycle < target - 1);
   case (unit)
-    0: `LIA_CLCT_TB_UPSET_ANY_COPY(dut.u_cfg.u_regs.u_scratch, copy, bit_index, at)
-    1: `LIA_CLCT_TB_UPSET_ANY_COPY(dut.u_cfg.u_regs.u_trig_ctrl, copy, bit_index, at)
-    default: `LIA_CLCT_TB_UPSET_ANY_COPY(dut.u_cfg.u_regs.u_fast.u_orbit, copy, bit_index, at)
+    0: `LIA_CLCT_TB_UPSET_ANY_COPY(UPSETS_SCRATCH, dut.u_cfg.u_regs.u_scratch, copy, bit_index, at)
+    1:
+    `LIA_CLCT_TB_UPSET_ANY_COPY(UPSETS_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl, copy, bit_index, at)
+    default:
+    `LIA_CLCT_TB_UPSET_ANY_COPY(UPSETS_ORBIT, dut.u_cfg.u_regs.u_fast.u_orbit, copy, bit_index, at)
   endcase
   sb.upsets(1);
   check(at == target, $sformatf("upset in cycle %0d, aimed at %0d", at, target));
@@ -193,18 +275,17 @@ typedef struct {
 // The voter output of one copy with one bit flipped (kind 0), or its load enable asserted (kind 1),
 // from a falling edge to the next, so that exactly one rising edge sees it. The output vote is
 // compared with an untouched copy until the copies are compared again one edge later.
-`define LIA_CLCT_TB_COPY_FORCE(path, forced, other, width, kind, bit_index, result) \
+`define LIA_CLCT_TB_COPY_FORCE(unit, copy, path, forced, other, width, kind, bit_index, result) \
     begin \
       upsets_value = '0; \
       upsets_value[width-1:0] = path.forced.vote; \
       upsets_value[bit_index] ^= 1'b1; \
-      if ((kind) == 0) force path.forced.vote = upsets_value[width-1:0]; \
-      else force path.forced.i_load = 1'b1; \
+      if ((kind) == 0) `LIA_CLCT_TB_UPSETS_REQUEST(unit, copy, UPSETS_VOTE) \
+      else `LIA_CLCT_TB_UPSETS_REQUEST(unit, copy, UPSETS_LOAD) \
       #1; \
       result.held = path.o_q === path.other.copy_r; \
       @(negedge clk); \
-      release path.forced.vote; \
-      release path.forced.i_load; \
+      `LIA_CLCT_TB_UPSETS_REQUEST(unit, copy, UPSETS_RELEASE) \
       #1; \
       result.wrong = path.forced.copy_r !== path.other.copy_r; \
       result.held &= path.o_q === path.other.copy_r; \
@@ -213,11 +294,14 @@ typedef struct {
       result.agree = `LIA_CLCT_TB_COPIES_AGREE(path); \
     end
 
-`define LIA_CLCT_TB_COPY_FORCE_ANY(path, width, copy, kind, bit_index, result) \
+`define LIA_CLCT_TB_COPY_FORCE_ANY(unit, path, width, copy, kind, bit_index, result) \
     case (copy) \
-      0: `LIA_CLCT_TB_COPY_FORCE(path, u_copy_a, u_copy_b, width, kind, bit_index, result) \
-      1: `LIA_CLCT_TB_COPY_FORCE(path, u_copy_b, u_copy_c, width, kind, bit_index, result) \
-      default: `LIA_CLCT_TB_COPY_FORCE(path, u_copy_c, u_copy_a, width, kind, bit_index, result) \
+      0: \
+      `LIA_CLCT_TB_COPY_FORCE(unit, 0, path, u_copy_a, u_copy_b, width, kind, bit_index, result) \
+      1: \
+      `LIA_CLCT_TB_COPY_FORCE(unit, 1, path, u_copy_b, u_copy_c, width, kind, bit_index, result) \
+      default: \
+      `LIA_CLCT_TB_COPY_FORCE(unit, 2, path, u_copy_c, u_copy_a, width, kind, bit_index, result) \
     endcase
 
 function automatic void upsets_force_check(upsets_force_t result, string name, int copy, int kind);
@@ -263,12 +347,13 @@ task automatic test_clct_tmr_vote_load();
         repeat ($urandom_range(60, 5)) @(negedge clk);
         if (round % 2 == 0) begin
           `LIA_CLCT_TB_COPY_FORCE_ANY(
-              dut.u_cfg.u_regs.u_trig_ctrl, $bits(dut.u_cfg.u_regs.u_trig_ctrl.o_q), copy, kind,
+              UPSETS_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl,
+              $bits(dut.u_cfg.u_regs.u_trig_ctrl.o_q), copy, kind,
               $urandom_range($bits(dut.u_cfg.u_regs.u_trig_ctrl.o_q) - 1, 0), result)
           upsets_force_check(result, "TRIG_CTRL", copy, kind);
         end else begin
-          `LIA_CLCT_TB_COPY_FORCE_ANY(dut.u_cfg.u_regs.u_scratch, 32, copy, kind, $urandom_range(
-                                      31, 0), result)
+          `LIA_CLCT_TB_COPY_FORCE_ANY(UPSETS_SCRATCH, dut.u_cfg.u_regs.u_scratch, 32, copy, kind,
+                                      $urandom_range(31, 0), result)
           upsets_force_check(result, "SCRATCH", copy, kind);
         end
         sb.upsets(1);
@@ -314,12 +399,13 @@ task automatic test_clct_tmr_control_vote_load();
         repeat ($urandom_range(60, 5)) @(negedge clk);
         while (dut.u_fast.phase == DATE_PHASE) @(negedge clk);
         if (target == 0) begin
-          `LIA_CLCT_TB_COPY_FORCE_ANY(dut.u_fast.u_phase, 3, copy, 0, $urandom_range(2, 0), result)
+          `LIA_CLCT_TB_COPY_FORCE_ANY(UPSETS_PHASE, dut.u_fast.u_phase, 3, copy, 0,
+                                      $urandom_range(2, 0), result)
           agree = `LIA_CLCT_TB_FAST_AGREE;
           upsets_force_check(result, "phase counter", copy, 0);
         end else begin
-          `LIA_CLCT_TB_COPY_FORCE_ANY(dut.u_fast.u_bxn, 12, copy, target - 1, $urandom_range(11, 0),
-                                      result)
+          `LIA_CLCT_TB_COPY_FORCE_ANY(UPSETS_BXN, dut.u_fast.u_bxn, 12, copy, target - 1,
+                                      $urandom_range(11, 0), result)
           agree = `LIA_CLCT_TB_FAST_AGREE;
           upsets_force_check(result, "BX counter", copy, target - 1);
         end
@@ -339,19 +425,19 @@ task automatic test_clct_tmr_control_vote_load();
 endtask
 
 // one copy of the TAP write request or of the hold's pending flag flipped once it is high
-`define LIA_CLCT_TB_FLIP_HIGH(path, copy, cycle_var) \
+`define LIA_CLCT_TB_FLIP_HIGH(unit, path, copy, cycle_var) \
     case (copy) \
       0: begin \
         wait (path.u_copy_a.copy_r === 1'b1); \
-        `LIA_CLCT_TB_UPSET_COPY(path.u_copy_a.copy_r, 0, cycle_var) \
+        `LIA_CLCT_TB_UPSET_COPY(unit, 0, path.u_copy_a.copy_r, 0, cycle_var) \
       end \
       1: begin \
         wait (path.u_copy_b.copy_r === 1'b1); \
-        `LIA_CLCT_TB_UPSET_COPY(path.u_copy_b.copy_r, 0, cycle_var) \
+        `LIA_CLCT_TB_UPSET_COPY(unit, 1, path.u_copy_b.copy_r, 0, cycle_var) \
       end \
       default: begin \
         wait (path.u_copy_c.copy_r === 1'b1); \
-        `LIA_CLCT_TB_UPSET_COPY(path.u_copy_c.copy_r, 0, cycle_var) \
+        `LIA_CLCT_TB_UPSET_COPY(unit, 2, path.u_copy_c.copy_r, 0, cycle_var) \
       end \
     endcase
 
@@ -374,8 +460,10 @@ task automatic test_clct_tmr_write_request();
       bit [31:0] value = $urandom();
       fork
         write_reg(ADDR_SCRATCH, value);
-        if (pending) `LIA_CLCT_TB_FLIP_HIGH(dut.u_cfg.u_access.u_hold.u_valid, copy, at)
-        else `LIA_CLCT_TB_FLIP_HIGH(dut.u_cfg.u_access.u_tap.u_wr_req, copy, at)
+        if (pending)
+          `LIA_CLCT_TB_FLIP_HIGH(UPSETS_HOLD_VALID, dut.u_cfg.u_access.u_hold.u_valid, copy, at)
+        else
+          `LIA_CLCT_TB_FLIP_HIGH(UPSETS_WRITE_REQUEST, dut.u_cfg.u_access.u_tap.u_wr_req, copy, at)
       join
       expect_reg(ADDR_SCRATCH);
       read_reg(ADDR_SCRATCH, status);
@@ -391,8 +479,12 @@ task automatic test_clct_tmr_write_request();
       bit applied = 0;
       write_reg(ADDR_CNT_PRETRIG, '0);
       traffic(4, 60);
-      if (pending) `LIA_CLCT_TB_UPSET_ANY_COPY(dut.u_cfg.u_access.u_hold.u_valid, copy, 0, at)
-      else `LIA_CLCT_TB_UPSET_ANY_COPY(dut.u_cfg.u_access.u_tap.u_wr_req, copy, 0, at)
+      if (pending)
+        `LIA_CLCT_TB_UPSET_ANY_COPY(UPSETS_HOLD_VALID, dut.u_cfg.u_access.u_hold.u_valid, copy, 0,
+                                    at)
+      else
+        `LIA_CLCT_TB_UPSET_ANY_COPY(UPSETS_WRITE_REQUEST, dut.u_cfg.u_access.u_tap.u_wr_req, copy,
+                                    0, at)
       repeat (24) begin
         @(negedge clk);
         applied |= dut.u_cfg.u_access.o_apply !== 1'b0;

@@ -375,13 +375,33 @@ task automatic test_corr_header();
   finish_test();
 endtask
 
-// a flop of the design loaded with a value between two edges
-`define LIA_CORR_TB_PRESET(path, value) \
+// A flop of the design loaded with a value between two edges. As for the flips of the upset tests,
+// the force is made in the same time step by a process that never waits.
+localparam int PRESET_TRANSITIONS = 0;
+
+int preset_requests = 0;
+int preset_request_target;
+logic [31:0] preset_request_value;
+logic [31:0] preset_value;
+
+`define LIA_CORR_TB_PRESET_AGENT(target, path) \
+    always @(preset_requests) \
+      if (preset_request_target == (target)) begin \
+        preset_value = preset_request_value; \
+        force path = preset_value[$bits(path)-1:0]; \
+        release path; \
+      end
+
+`LIA_CORR_TB_PRESET_AGENT(PRESET_TRANSITIONS,
+                          dut.u_cfg.u_counters.g_input[0].g_phase[4].u_transitions.count_r)
+
+`define LIA_CORR_TB_PRESET(target, value) \
     begin \
       @(negedge clk); \
-      force path = value; \
+      preset_request_target = (target); \
+      preset_request_value = (value); \
+      preset_requests++; \
       #1; \
-      release path; \
     end
 
 // IDCODE after a TAP reset, BYPASS under unused instructions, ID
@@ -556,8 +576,7 @@ task automatic test_corr_counters();
   expect_counters();
 
   // a transition counter held at the top by saturation, then cleared
-  `LIA_CORR_TB_PRESET(dut.u_cfg.u_counters.g_input[0].g_phase[4].u_transitions.count_r,
-                      32'hFFFF_FFFD)
+  `LIA_CORR_TB_PRESET(PRESET_TRANSITIONS, 32'hFFFF_FFFD)
   b = current_bx() + 4;
   for (int i = 0; i < 6; i++) source.set_alct(b + 2 * i, 0, source.random_alct(0));
   wait_until_bx(b + 20);

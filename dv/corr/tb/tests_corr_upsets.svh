@@ -10,24 +10,59 @@ localparam int UPSET_BXN = 7;
 
 logic [31:0] upsets_value;
 
+// A test asks for a flip, and the processes below make it in the same time step. They never wait,
+// because Verilator evaluates the logic behind a signal forced from a waiting process again at
+// every scheduling step, which made coverage runs several times slower.
+int upsets_requests = 0;
+int upsets_request_target;
+int upsets_request_copy;
+logic [31:0] upsets_flip_value;
+
+// a force released at once leaves the flipped value in the copy until its next clock edge
+`define LIA_CORR_TB_DEPOSIT(path) \
+    begin \
+      upsets_flip_value = upsets_value; \
+      force path = upsets_flip_value[$bits(path)-1:0]; \
+      release path; \
+    end
+
+`define LIA_CORR_TB_FLIP_AGENT(target, path) \
+    always @(upsets_requests) \
+      if (upsets_request_target == (target)) \
+        case (upsets_request_copy) \
+          0: `LIA_CORR_TB_DEPOSIT(path.u_copy_a.copy_r) \
+          1: `LIA_CORR_TB_DEPOSIT(path.u_copy_b.copy_r) \
+          default: `LIA_CORR_TB_DEPOSIT(path.u_copy_c.copy_r) \
+        endcase
+
+`LIA_CORR_TB_FLIP_AGENT(UPSET_SCRATCH, dut.u_cfg.u_regs.u_scratch)
+`LIA_CORR_TB_FLIP_AGENT(UPSET_ALCT_CTRL, dut.u_cfg.u_regs.g_input[0].u_input_ctrl)
+`LIA_CORR_TB_FLIP_AGENT(UPSET_CLCT_CTRL, dut.u_cfg.u_regs.g_input[1].u_input_ctrl)
+`LIA_CORR_TB_FLIP_AGENT(UPSET_MATCH_CTRL, dut.u_cfg.u_regs.u_match_ctrl)
+`LIA_CORR_TB_FLIP_AGENT(UPSET_FAST_CTRL, dut.u_cfg.u_regs.u_fast.u_fast_ctrl)
+`LIA_CORR_TB_FLIP_AGENT(UPSET_ORBIT, dut.u_cfg.u_regs.u_fast.u_orbit)
+`LIA_CORR_TB_FLIP_AGENT(UPSET_PHASE, dut.u_fast.u_phase)
+`LIA_CORR_TB_FLIP_AGENT(UPSET_BXN, dut.u_fast.u_bxn)
+
 // one copy flipped in one bit between two edges, so that exactly one cycle corrects it
-`define LIA_CORR_TB_FLIP(path, width, bit_index, cycle_var) \
+`define LIA_CORR_TB_FLIP(target, copy, path, width, bit_index, cycle_var) \
     begin \
       @(negedge clk); \
       upsets_value = '0; \
       upsets_value[width-1:0] = path; \
       upsets_value[(bit_index)%(width)] ^= 1'b1; \
-      force path = upsets_value[width-1:0]; \
+      upsets_request_target = (target); \
+      upsets_request_copy = (copy); \
+      upsets_requests++; \
       cycle_var = cycle; \
       #1; \
-      release path; \
     end
 
-`define LIA_CORR_TB_FLIP_COPY(path, width, copy, bit_index, cycle_var) \
+`define LIA_CORR_TB_FLIP_COPY(target, path, width, copy, bit_index, cycle_var) \
     case (copy) \
-      0: `LIA_CORR_TB_FLIP(path.u_copy_a.copy_r, width, bit_index, cycle_var) \
-      1: `LIA_CORR_TB_FLIP(path.u_copy_b.copy_r, width, bit_index, cycle_var) \
-      default: `LIA_CORR_TB_FLIP(path.u_copy_c.copy_r, width, bit_index, cycle_var) \
+      0: `LIA_CORR_TB_FLIP(target, 0, path.u_copy_a.copy_r, width, bit_index, cycle_var) \
+      1: `LIA_CORR_TB_FLIP(target, 1, path.u_copy_b.copy_r, width, bit_index, cycle_var) \
+      default: `LIA_CORR_TB_FLIP(target, 2, path.u_copy_c.copy_r, width, bit_index, cycle_var) \
     endcase
 
 `define LIA_CORR_TB_AGREE(path) \
@@ -63,17 +98,23 @@ endfunction
 task automatic upsets_flip(int target, int copy, int bit_index, output int at);
   bit agree;
   case (target)
-    UPSET_SCRATCH: `LIA_CORR_TB_FLIP_COPY(dut.u_cfg.u_regs.u_scratch, 32, copy, bit_index, at)
+    UPSET_SCRATCH:
+    `LIA_CORR_TB_FLIP_COPY(UPSET_SCRATCH, dut.u_cfg.u_regs.u_scratch, 32, copy, bit_index, at)
     UPSET_ALCT_CTRL:
-    `LIA_CORR_TB_FLIP_COPY(dut.u_cfg.u_regs.g_input[0].u_input_ctrl, 15, copy, bit_index, at)
+    `LIA_CORR_TB_FLIP_COPY(UPSET_ALCT_CTRL, dut.u_cfg.u_regs.g_input[0].u_input_ctrl, 15, copy,
+                           bit_index, at)
     UPSET_CLCT_CTRL:
-    `LIA_CORR_TB_FLIP_COPY(dut.u_cfg.u_regs.g_input[1].u_input_ctrl, 15, copy, bit_index, at)
-    UPSET_MATCH_CTRL: `LIA_CORR_TB_FLIP_COPY(dut.u_cfg.u_regs.u_match_ctrl, 5, copy, bit_index, at)
+    `LIA_CORR_TB_FLIP_COPY(UPSET_CLCT_CTRL, dut.u_cfg.u_regs.g_input[1].u_input_ctrl, 15, copy,
+                           bit_index, at)
+    UPSET_MATCH_CTRL:
+    `LIA_CORR_TB_FLIP_COPY(UPSET_MATCH_CTRL, dut.u_cfg.u_regs.u_match_ctrl, 5, copy, bit_index, at)
     UPSET_FAST_CTRL:
-    `LIA_CORR_TB_FLIP_COPY(dut.u_cfg.u_regs.u_fast.u_fast_ctrl, 9, copy, bit_index, at)
-    UPSET_ORBIT: `LIA_CORR_TB_FLIP_COPY(dut.u_cfg.u_regs.u_fast.u_orbit, 24, copy, bit_index, at)
-    UPSET_PHASE: `LIA_CORR_TB_FLIP_COPY(dut.u_fast.u_phase, 3, copy, bit_index, at)
-    default: `LIA_CORR_TB_FLIP_COPY(dut.u_fast.u_bxn, 12, copy, bit_index, at)
+    `LIA_CORR_TB_FLIP_COPY(UPSET_FAST_CTRL, dut.u_cfg.u_regs.u_fast.u_fast_ctrl, 9, copy, bit_index,
+                           at)
+    UPSET_ORBIT:
+    `LIA_CORR_TB_FLIP_COPY(UPSET_ORBIT, dut.u_cfg.u_regs.u_fast.u_orbit, 24, copy, bit_index, at)
+    UPSET_PHASE: `LIA_CORR_TB_FLIP_COPY(UPSET_PHASE, dut.u_fast.u_phase, 3, copy, bit_index, at)
+    default: `LIA_CORR_TB_FLIP_COPY(UPSET_BXN, dut.u_fast.u_bxn, 12, copy, bit_index, at)
   endcase
   @(negedge clk);
   case (target)

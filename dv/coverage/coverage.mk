@@ -2,9 +2,14 @@
 
 .PHONY: coverage
 
+# The chamber testbench runs the anode, cathode and correlator RTL that their own testbenches measure,
+# and a Verilator build of its full-size blocks would cost many processor-minutes, so coverage leaves
+# it out.
+COVERAGE_LEAVE_OUT ?= tb_chamber
+
 # The wall-clock limit only guards against a hung run, because each testbench's cycle watchdog ends a
-# run that goes on too long. In CI the coverage runs share the cores with the tests and mutants, and the
-# longest Verilator run (about 520 processor-seconds) went past the 1200 s default there, so it is 3600 s.
+# run that goes on too long. In CI the coverage runs share the cores with the tests and mutants, and a
+# Verilator run of about 520 processor-seconds once went past the 1200 s default there, so it is 3600 s.
 coverage:
 	python3 dv/coverage/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) --timeout 3600 \
-	  $(TB_FILELISTS) $(TB_BLOCKS) --only '$(ONLY)'
+	  $(TB_FILELISTS) $(TB_BLOCKS) $(addprefix --leave-out ,$(COVERAGE_LEAVE_OUT)) --only '$(ONLY)'

@@ -45,6 +45,10 @@ BUILD_OPTIONS = [
     # over 20 minutes; a lower unroll count keeps every build to a few minutes.
     "--unroll-count",
     "16",
+    # The generated model compiles with -O1 rather than the default -Os. The cathode testbench then
+    # builds in a fifth less processor time and runs as fast.
+    "-MAKEFLAGS",
+    "OPT_FAST=-O1",
 ]
 
 
@@ -600,6 +604,8 @@ def main():
     parser.add_argument("--filelist", action="append", default=[], help="TOP=FILE")
     parser.add_argument("--block", action="append", default=[], help="NAME=FILELIST:MUTANT_PREFIX")
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--leave-out", action="append", default=[], metavar="TOP",
+                        help="testbench whose runs coverage does not build or run")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit of a run in seconds")
     parser.add_argument("--build-timeout", type=int, default=1500, help="wall-clock limit of a build in seconds")
@@ -624,6 +630,10 @@ def main():
     else:
         # ONLY selects a run by its test name or by its testbench
         runs = [r for r in read_list(options.list) if re.search(options.only, r[1]) or re.search(options.only, r[0])]
+        left_out = collections.Counter(r[0] for r in runs if r[0] in options.leave_out)
+        runs = [r for r in runs if r[0] not in options.leave_out]
+        for top in options.leave_out:
+            print(f"LEFT OUT {top}: {left_out[top]} runs of the test list not built or run")
         if not runs:
             sys.exit("no test selected")
         known = read_known(options.known)

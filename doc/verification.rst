@@ -104,7 +104,14 @@ coverage``.
 
 ``make coverage`` builds every testbench once for each set of macro definitions in the test list, with
 four compile jobs per build and as many builds at a time as fit in ``JOBS``, those with the most run time
-behind them first. The runs of a build start as soon as it is done.
+behind them first. The runs of a build start as soon as it is done. It leaves out the testbenches named
+in ``COVERAGE_LEAVE_OUT`` (``tb_chamber``), because their runs reach only RTL that the blocks' own
+testbenches measure, and it prints the number of runs left out.
+
+The anode, cathode and correlator testbenches force design signals only from processes that never
+wait. A test sets a request, and the process serves it in the same time step. Verilator evaluates the
+logic behind a signal forced from a waiting process again at every scheduling step, several times per
+cycle, and such forces made the coverage runs several times slower.
 
 ``make mutants`` plants each mutant in a copy of the sources and runs the first test that its row
 selects. Only when that test passes do the row's other tests follow, in the row's order and two at a
@@ -114,6 +121,14 @@ same run passes on the unmutated sources. The runner takes that result from the 
 test`` when no file that a simulation reads (in ``rtl``, ``dv`` and ``sw``, leaving out the runners'
 scripts, lists and tables) has changed since, and otherwise runs the test on an unmutated copy. A copy
 that does not build and a run stopped at its wall-clock limit kill nothing.
+
+``make mutant-proofs`` runs the equivalence checker on each ``dv/mutants/equivalence/M<nn>.eqy``
+against a copy that carries the mutant's line. A mutant that changes only a reset value is proved by
+k-induction (the ``sby`` strategy), because the ``sat`` strategy was seen to pass a flop whose reset
+value alone differs. Such a proof wraps the unit in a harness under ``dv/mutants/equivalence`` with the
+block's own timing unit, so that the phase restarts at 0 with the reset as in the block, and the
+partition that holds the mutated logic is merged with the phase counter. M65 and M92 are proved this
+way.
 
 ``TB_BLOCKS`` in the Makefile names each block with its RTL file list and the prefix of its mutant units.
 ``make coverage`` reports the figures of every block so named, and ``make mutants`` allows two waived
@@ -195,6 +210,12 @@ Fast-control and configuration tests
    * - ``cfg_counter_clear_increment``
      - A SCRATCH copy inverted in the last cycle before a clear of CNT_UPSET takes effect, so that the
        correction meets the clear. CNT_UPSET reads zero afterwards, and a later correction counts one.
+   * - ``cfg_counter_clear_boundary``
+     - A collision track injected by a test pulse in BX ``n`` of a quiet chamber, and a clear of
+       CNT_PRETRIG or CNT_LCT that takes effect in BX ``n - 3`` to ``n + 10``, each counter once in every
+       BX. The pre-trigger counted in BX ``n + 2`` and the LCT on ``o_lct`` in BX ``n + 7`` are kept
+       exactly when the clear takes effect in their BX or earlier, and both counters equal the model's
+       after every clear.
    * - ``cfg_upset_clear_timing``
      - A clear of the upset flag by COMMAND bit 2, each time with one copy of SCRATCH, TRIG_CTRL or ORBIT
        inverted for one cycle 9, 5, 2 or 1 cycles before the cycle in which the clear acts, in that cycle,
@@ -582,6 +603,10 @@ the write.
    * - ``clct_tmr_write_request``
      - As ``cfg_tmr_write_request``, with CNT_PRETRIG cleared before each idle flip and read against the
        model after it.
+   * - ``clct_counter_clear_boundary``
+     - As ``cfg_counter_clear_boundary`` with a straight six-layer track pre-triggered in aligned BX
+       ``j`` and clears of CNT_PRETRIG and CNT_CLCT in BX ``j - 3`` to ``j + 11``. The pre-trigger is
+       counted in BX ``j + 4`` and the CLCT in BX ``j + 8``.
    * - ``clct_registers``
      - Reset value of every register and of the addresses next to them against the register map typed
        into the test, ones and random values through every address with only RW bits kept,
@@ -793,6 +818,9 @@ worked out by hand.
    * - ``corr_changes_match``
      - Every change of the half-width and of the only-enables under traffic, writes that flush nothing,
        and segments on both sides of a change.
+   * - ``corr_flush_delay_rings``
+     - A change of ``half_width`` while both delay rings hold segments (ALCT delay 1, CLCT delay 5),
+       ``CNT_FLUSHED`` against the model, with at least the CLCTs of the CLCT ring counted.
    * - ``corr_robust``
      - Malformed segments, absent ones with stray bits, wrong BXNs and words caught in transition under
        random traffic for 600 BX, each error counted by hand, and both flags.
@@ -826,6 +854,13 @@ worked out by hand.
    * - ``corr_trst_mid``
      - TAP reset by ``i_trst_n`` and by five TCK with TMS high in mid-traffic, each followed at once by
        an access.
+   * - ``corr_random_full``
+     - Random streams with two segments on each input in almost every BX, at ``h`` of 0 and 7 and at
+       one ``h`` from 1 to 3 and one from 4 to 6, each round after a reset and with random sample
+       phases, delays, BXN checks and only-enables. The free slots of every word are filled once its
+       tracks are placed (``+FILL``, 97% per slot by default). Every counter after each round, every
+       delivered CLCT in an LCT or unmatched, and the occupancy reached as ``FIGURE`` lines. The run
+       fails below a full pair on both inputs in 80% of BX.
 
 .. list-table:: Correlator unit testbenches
    :header-rows: 1
@@ -887,6 +922,86 @@ The corner cases of the correlator plan are reached as follows.
    * - An orbit wrap between a segment's BX and its capture
      - ``corr_bxn_resync``, ``corr_random_changes``
 
+Correlator cover points
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The correlator cover points are written in ``dv/corr/tb/lia_corr_tb_cover.svh`` as cover properties
+and covergroups. They are taken in the first cycle of every BX from ``o_lct`` and from the reference
+model, which keeps a note of what it did in the BX it has just stepped: the search of each CLCT, the
+ALCTs leaving the window, the merge, a flush and the capture of each input. No point looks inside the
+design. ``make coverage`` fails when one of them is not hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 40 28
+
+   * - Cover point
+     - Condition
+     - Aimed at by
+   * - ``window_edge_early``, ``window_edge_late``
+     - A CLCT of aligned BX ``t`` takes an ALCT of ``s = t - h``, or of ``s = t + h``, with ``h`` above 0
+     - ``corr_window_edges``, ``corr_half_width_0_7``
+   * - ``cg_matched_half_width``
+     - A CLCT takes an ALCT at every ``h`` from 0 to 7
+     - ``corr_half_width_0_7``, ``corr_random_h0`` to ``corr_random_h7``
+   * - ``alct_wanted_by_neighbours``
+     - The search of a CLCT of ``t`` passes an ALCT that a CLCT of ``t - 1`` took
+     - ``corr_neighbour_bx``
+   * - ``two_clcts_one_alct``, ``two_alcts_one_clct``
+     - ``clct1`` shares the ALCT of ``clct0``, and the only CLCT of ``t`` takes one of two ALCTs of ``t``
+     - ``corr_shared_alct``
+   * - ``cg_malformed_first``
+     - A malformed slot 0 and a well-formed slot 1 in a stable word, on each input
+     - ``corr_malformed_first``
+   * - ``late_alct_next_bx``
+     - A CLCT of ``t`` takes an ALCT of ``t + 1``
+     - ``corr_late_alct``, ``corr_p_and_q``
+   * - ``bc_reset_in_flight``, ``auto_resync_in_flight``
+     - A BC reset, or a realignment by automatic resync, while delivered segments or formed LCTs wait
+     - ``corr_bxn_resync``
+   * - ``pair_leaves_when_matched``
+     - With ``h`` above 0, a CLCT takes one of an ALCT pair in the BX in which the pair leaves the window
+     - ``corr_window_leave``
+   * - ``cg_only_enables``
+     - An ALCT-only LCT, a CLCT-only LCT, and either with both only-enables set, on ``o_lct``
+     - ``corr_only_enables``
+   * - ``cg_merge_candidates``
+     - One and two candidate LCTs in the merge of an aligned BX
+     - ``corr_many_candidates``
+   * - ``cg_change_in_flight``
+     - A change of the sample phase, BX delay and enable of each input, of ``h`` and of each
+       only-enable, that flushes a segment or loses an LCT
+     - ``corr_changes_inputs``, ``corr_changes_match``
+   * - ``cg_capture_transition``
+     - A word caught in transition on each input
+     - ``corr_capture_transition``, ``corr_robust``
+   * - ``orbit_wrap_before_capture``
+     - A segment of capture BX ``m`` checked for its BXN, with the BX counter wrapping at the orbit
+       length after BX ``m - diff``
+     - ``corr_bxn_resync``
+   * - ``xr1_neighbour_alct_bxn``
+     - A CLCT takes an ALCT of another aligned BX whose BXN field differs from its own
+     - ``corr_late_alct``
+   * - ``xr2_alct_phase_change_clcts_waiting``
+     - A change of the ALCT sample phase that flushes waiting CLCTs
+     - ``corr_changes_inputs``
+   * - ``xr3_moved_alct_matched``
+     - A CLCT takes an ALCT that compaction moved past a malformed ``alct0``
+     - ``corr_malformed_first``
+   * - ``xr4_p_and_q``
+     - A CLCT of ``t`` takes slot 1 of ``t - 1`` after passing slot 0, which a CLCT of ``t - 1`` took
+     - ``corr_p_and_q``
+   * - ``xr5_bxn_check_across_reset``
+     - A segment of capture BX ``m`` checked for its BXN, with a BC reset or an automatic resync after
+       BX ``m - diff``
+     - ``corr_bxn_resync``
+   * - ``xr6_two_candidates``
+     - Two candidate LCTs in the merge of one aligned BX
+     - ``corr_many_candidates``
+
+The plan's corner case of more than two candidate LCTs in one BX cannot be built (design review XR-6),
+so its points watch the limit of two, and the assertion ``a_two_candidates`` fails a run with more.
+
 Correlator targets
 ~~~~~~~~~~~~~~~~~~
 
@@ -944,5 +1059,78 @@ to count only the LCTs lost to a change of setting.
 Of the counters only one transition counter is driven to saturation (``corr_counters``, by a preset of
 its flops). The saturation of the others is not tested.
 
-The chamber target, with the anode and cathode blocks feeding the correlator, needs a chamber testbench
-that is not written yet. No cover points are written for the correlator.
+The chamber target, with the anode and cathode blocks feeding the correlator, is measured in the chamber
+testbench ("Chamber testbench").
+
+Chamber testbench
+-----------------
+
+``tb_chamber`` connects the anode block (seven slices), the cathode block (seven CFEBs) and the correlator
+as they sit on one chip. The anode's ``o_lct`` drives the correlator's ``i_alct`` and the cathode's
+``o_clct`` its ``i_clct``. The three blocks share the clock, the reset and the BX0, BC reset and resync
+strobes, and the anode's L1A and test pulse are held low. They are placed in the wrapper
+``lia_tb_chamber_blocks``, so that the simulator starts all three from a random register state. Each
+block has its own TAP, driven by its own instance of the JTAG driver. Clock, reset, random pin levels in
+reset, the cycle watchdog (2,000,000 cycles unless ``+WATCHDOG`` is given), ``+TEST``, ``+SEED`` and the
+result lines are those of ``tb_alct``.
+
+One track gives both planes their hits. It has a key wire group and a key half-strip and crosses the
+six layers of both planes in the same BX. The anode chamber and discriminator models place its wire
+hits and the cathode chamber and front-end models its triads, each with its own law, and a missing or
+dead layer in one plane is drawn independently of the other.
+
+The correlator is set up as its specification gives for two blocks on one chip. Both senders change
+their word at phase 0, so both inputs are taken at sample phase 4. The anode sends 7 BX after the
+pre-trigger BX and the cathode 8 BX after it (power-up drift delays 3 and 2), so the ALCT delay is 1, the
+CLCT delay 0 and the BXN check is on with a difference of 7 and 8. The half-width is 1, and the LCT of a
+track crossing in BX ``n`` leaves in BX ``n + 13``.
+
+.. list-table:: Checks of the chamber testbench
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - Rule
+   * - Anode
+     - The anode scoreboard (``lia_tb_scoreboard``) compares every ``o_lct`` word with the anode model,
+       including the BXN of the pre-trigger BX.
+   * - Cathode
+     - The cathode scoreboard compares ``o_clct`` with the cathode model in every BX.
+   * - Correlator
+     - The correlator scoreboard compares ``o_lct`` with the correlator model in every BX. The model's
+       segment inputs are the ALCT and CLCT words that the anode and cathode models predict for each
+       BX, not the words the blocks send, so every LCT is predicted from the hits alone.
+   * - Tracks
+     - A track whose ALCT (within one wire group, BX ``n + 7``) and CLCT (within one half-strip, BX
+       ``n + 8``) were both sent must give a matched LCT with that CLCT's key in BX ``n + 13``, carrying
+       ``bxn(n)[4:0]`` as the anode model's BX counter has it.
+   * - Registers
+     - At the end of ``chamber_smoke`` the correlator's STATUS and every counter are read over JTAG
+       and compared with the model, so the blocks' words must change at sample phase 0 only. The model
+       must show no capture error, BXN mismatch or flag. The anode's CNT_LCT and the cathode's CNT_CLCT must equal
+       their models, and no block may count a BX0 error.
+
+.. list-table:: Chamber tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and pass condition
+   * - ``chamber_smoke``
+     - The identities of the three blocks are read, an orbit of 700 BX with ``bxn_offset`` 9 is written
+       to all three, and one BC reset and a BX0 at every orbit follow. Ten directed tracks with every
+       layer and no noise run at the chamber ends and across slice and CFEB seams, each of which must
+       give its LCT. Then 400 random tracks follow under the chamber law of "Expected chamber
+       efficiency", one in ten an accelerator track. The run must compare at least 300 matched LCTs,
+       and the efficiency of all its tracks must not lie more than three standard deviations below the
+       expected 99.35%.
+   * - ``chamber_efficiency``
+     - The chamber target, as given in "Expected chamber efficiency". ``+TRACKS`` sets the number of
+       tracks (500 by default, 8,000 in ``make targets``), and ``+TARGET`` holds the point figure to
+       98% instead of the expectation.
+
+``make test-chamber`` runs the chamber tests of the test list. ``make coverage`` does not build
+``tb_chamber``, because the three blocks' lines and branches are measured by their own testbenches.
+
+Not tested in the chamber testbench: resets, TAP resets and changes of setting under traffic, the anode
+readout (no L1A is sent), a JTAG chain through the three TAPs, and the reduced builds.

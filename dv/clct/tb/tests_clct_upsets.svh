@@ -346,10 +346,10 @@ task automatic test_clct_tmr_vote_load();
         int kind = (round / 2) % 2;
         repeat ($urandom_range(60, 5)) @(negedge clk);
         if (round % 2 == 0) begin
-          `LIA_CLCT_TB_COPY_FORCE_ANY(
-              UPSETS_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl,
-              $bits(dut.u_cfg.u_regs.u_trig_ctrl.o_q), copy, kind,
-              $urandom_range($bits(dut.u_cfg.u_regs.u_trig_ctrl.o_q) - 1, 0), result)
+          `LIA_CLCT_TB_COPY_FORCE_ANY(UPSETS_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl,
+                                      $bits(dut.u_cfg.u_regs.u_trig_ctrl.o_q), copy, kind,
+                                      $urandom_range($bits(dut.u_cfg.u_regs.u_trig_ctrl.o_q) - 1,
+                                                     0), result)
           upsets_force_check(result, "TRIG_CTRL", copy, kind);
         end else begin
           `LIA_CLCT_TB_COPY_FORCE_ANY(UPSETS_SCRATCH, dut.u_cfg.u_regs.u_scratch, 32, copy, kind,

@@ -85,14 +85,14 @@ here.
      - 97.77%
    * - 5 and 5
      - 6,355
-     - 99.69%
+     - 99.73%
    * - Four or more in both planes
      - 7,864
-     - 99.45%, 95% interval 99.26% to 99.59%
+     - 99.49%, 95% interval 99.31% to 99.63%
 
 The result agrees with the expectation of 99.35% within about one standard deviation (0.08%) and meets
-the 98% target, also with the lower bound of its interval. Of the tracks that counted, 99.19% had an
-ALCT within one wire group at the right BX and 99.63% a CLCT within one half-strip at the right BX,
-close to the two blocks' own figures. Every one of the 7,774 tracks of the run whose ALCT and CLCT both
+the 98% target, also with the lower bound of its interval. Of the tracks that counted, 99.25% had an
+ALCT within one wire group at the right BX and 99.66% a CLCT within one half-strip at the right BX,
+close to the two blocks' own figures. Every one of the 7,780 tracks of the run whose ALCT and CLCT both
 left at the right BX gave a matched LCT with its CLCT in BX ``n + 13``, and every compared BX of the
 three outputs (about 97,100 each) agreed with the models.

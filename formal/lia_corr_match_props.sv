@@ -1,6 +1,7 @@
 module lia_corr_match_props
   import lia_common_pkg::*;
   import lia_corr_pkg::*;
+  import lia_corr_formal_pkg::*;
 #(
     parameter int HALF_WIDTH_LIMIT = MAX_HALF_WIDTH,
     parameter int TRACKERS = 2 * HALF_WIDTH_LIMIT + 2,
@@ -34,36 +35,7 @@ module lia_corr_match_props
 
   typedef alct_t [SEGMENTS_PER_BX-1:0] alct_pair_t;
   typedef clct_t [SEGMENTS_PER_BX-1:0] clct_pair_t;
-  typedef lct_t [2*SEGMENTS_PER_BX-1:0] lct_candidates_t;
 
-  // best two by quality, the earlier candidate first on a tie
-  function automatic lct_word_t best_two(lct_candidates_t candidate);
-    lct_word_t word;
-    logic [2:0] first;
-    logic [2:0] second;
-    first = 3'd7;
-    for (int i = 0; i < 2 * SEGMENTS_PER_BX; i++) begin
-      if (candidate[i].valid && (first == 3'd7 || candidate[i].quality > candidate[first].quality))
-      begin
-        first = 3'(i);
-      end
-    end
-    second = 3'd7;
-    for (int i = 0; i < 2 * SEGMENTS_PER_BX; i++) begin
-      if (3'(i) != first && candidate[i].valid
-          && (second == 3'd7 || candidate[i].quality > candidate[second].quality)) begin
-        second = 3'(i);
-      end
-    end
-    word = '0;
-    if (first != 3'd7) begin
-      word.lct0 = candidate[first];
-    end
-    if (second != 3'd7) begin
-      word.lct1 = candidate[second];
-    end
-    return word;
-  endfunction
 
   function automatic lct_word_t without_flag(lct_word_t word);
     lct_word_t clean;

@@ -109,7 +109,8 @@ in ``COVERAGE_LEAVE_OUT`` (``tb_chamber``), because their runs reach only RTL th
 testbenches measure, and it prints the number of runs left out.
 
 The anode, cathode and correlator testbenches force design signals only from processes that never
-wait. A test sets a request, and the process serves it in the same time step. Verilator evaluates the
+wait. A test sets a request, and the process serves it in the same time step. The request state and
+the processes come from ``dv/tb/lia_tb_force.svh``, which all three testbenches share. Verilator evaluates the
 logic behind a signal forced from a waiting process again at every scheduling step, several times per
 cycle, and such forces made the coverage runs several times slower.
 

@@ -1143,14 +1143,10 @@ endtask
 
 logic [MAX_CHANNELS-1:0] upset_value;
 
-// A test asks for a force, and the processes below make it in the same time step. They never wait,
-// because Verilator evaluates the logic behind a signal forced from a waiting process again at
-// every scheduling step, which made coverage runs several times slower.
-localparam int FORCE_FLIP = 0;
-localparam int FORCE_VOTE = 1;
-localparam int FORCE_LOAD = 2;
-localparam int FORCE_RELEASE = 3;
+`include "lia_tb_force.svh"
+`LIA_TB_FORCE_STATE(MAX_CHANNELS)
 
+// forced registers
 localparam int FORCE_SCRATCH = 0;
 localparam int FORCE_TRIG_CTRL = 1;
 localparam int FORCE_ORBIT = 2;
@@ -1161,61 +1157,6 @@ localparam int FORCE_QUEUE_STATE = 6;
 localparam int FORCE_AUTOMASK = 7;
 localparam int FORCE_HOLD_VALID = 8;
 localparam int FORCE_WRITE_REQUEST = 9;
-
-int force_requests = 0;
-int force_request_unit;
-int force_request_copy;
-int force_request_action;
-logic [MAX_CHANNELS-1:0] force_flip_value;
-logic [MAX_CHANNELS-1:0] force_vote_value;
-
-`define LIA_TB_FORCE_REQUEST(unit, copy, action) \
-    begin \
-      force_request_unit = (unit); \
-      force_request_copy = (copy); \
-      force_request_action = (action); \
-      force_requests++; \
-    end
-
-// a force released at once leaves the flipped value in the copy until its next clock edge
-`define LIA_TB_FLIP_COPY(path) \
-    begin \
-      force_flip_value = upset_value; \
-      force path = force_flip_value[$bits(path)-1:0]; \
-      release path; \
-    end
-
-`define LIA_TB_FLIP_AGENT(unit, path) \
-    always @(force_requests) \
-      if (force_request_unit == (unit) && force_request_action == FORCE_FLIP) \
-        case (force_request_copy) \
-          0: `LIA_TB_FLIP_COPY(path.u_copy_a.copy_r) \
-          1: `LIA_TB_FLIP_COPY(path.u_copy_b.copy_r) \
-          default: `LIA_TB_FLIP_COPY(path.u_copy_c.copy_r) \
-        endcase
-
-`define LIA_TB_FORCE_COPY(path) \
-    case (force_request_action) \
-      FORCE_VOTE: begin \
-        force_vote_value = upset_value; \
-        force path.vote = force_vote_value[$bits(path.vote)-1:0]; \
-      end \
-      FORCE_LOAD: force path.i_load = 1'b1; \
-      FORCE_RELEASE: begin \
-        release path.vote; \
-        release path.i_load; \
-      end \
-      default: ; \
-    endcase
-
-`define LIA_TB_FORCE_AGENT(unit, path) \
-    always @(force_requests) \
-      if (force_request_unit == (unit)) \
-        case (force_request_copy) \
-          0: `LIA_TB_FORCE_COPY(path.u_copy_a) \
-          1: `LIA_TB_FORCE_COPY(path.u_copy_b) \
-          default: `LIA_TB_FORCE_COPY(path.u_copy_c) \
-        endcase
 
 `LIA_TB_FLIP_AGENT(FORCE_SCRATCH, dut.u_cfg.u_regs.u_scratch)
 `LIA_TB_FLIP_AGENT(FORCE_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl)
@@ -1239,7 +1180,7 @@ logic [MAX_CHANNELS-1:0] force_vote_value;
       upset_value = '0; \
       upset_value[width-1:0] = path; \
       upset_value[bit_index] = !upset_value[bit_index]; \
-      `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_FLIP) \
+      `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_FLIP, upset_value) \
       cycle_var = cycle; \
       #1; \
     end

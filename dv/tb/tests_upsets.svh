@@ -220,13 +220,13 @@ typedef struct {
       upset_value = '0; \
       upset_value[width-1:0] = path.forced.vote; \
       upset_value[bit_index] ^= 1'b1; \
-      if ((kind) == 0) `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_VOTE) \
-      else `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_LOAD) \
+      if ((kind) == 0) `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_VOTE, upset_value) \
+      else `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_LOAD, upset_value) \
       cycle_var = cycle + 1; \
       #1; \
       result.held = path.o_q === path.other.copy_r; \
       @(negedge clk); \
-      `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_RELEASE) \
+      `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_RELEASE, upset_value) \
       #1; \
       result.wrong = path.forced.copy_r !== path.other.copy_r; \
       result.held &= path.o_q === path.other.copy_r; \

@@ -6,14 +6,10 @@ localparam int CLCT_COMMAND_CLEAR_UPSET = 0;
 logic [31:0] upsets_value;
 bit upsets_traffic_on = 0;
 
-// A test asks for a force, and the processes below make it in the same time step. They never wait,
-// because Verilator evaluates the logic behind a signal forced from a waiting process again at
-// every scheduling step, which made coverage runs several times slower.
-localparam int UPSETS_FLIP = 0;
-localparam int UPSETS_VOTE = 1;
-localparam int UPSETS_LOAD = 2;
-localparam int UPSETS_RELEASE = 3;
+`include "lia_tb_force.svh"
+`LIA_TB_FORCE_STATE(32)
 
+// forced registers
 localparam int UPSETS_SCRATCH = 0;
 localparam int UPSETS_TRIG_CTRL = 1;
 localparam int UPSETS_ORBIT = 2;
@@ -22,70 +18,15 @@ localparam int UPSETS_WRITE_REQUEST = 4;
 localparam int UPSETS_PHASE = 5;
 localparam int UPSETS_BXN = 6;
 
-int upsets_requests = 0;
-int upsets_request_unit;
-int upsets_request_copy;
-int upsets_request_action;
-logic [31:0] upsets_flip_value;
-logic [31:0] upsets_vote_value;
-
-`define LIA_CLCT_TB_UPSETS_REQUEST(unit, copy, action) \
-    begin \
-      upsets_request_unit = (unit); \
-      upsets_request_copy = (copy); \
-      upsets_request_action = (action); \
-      upsets_requests++; \
-    end
-
-// a force released at once leaves the flipped value in the copy until its next clock edge
-`define LIA_CLCT_TB_FLIP_COPY(path) \
-    begin \
-      upsets_flip_value = upsets_value; \
-      force path = upsets_flip_value[$bits(path)-1:0]; \
-      release path; \
-    end
-
-`define LIA_CLCT_TB_FLIP_AGENT(unit, path) \
-    always @(upsets_requests) \
-      if (upsets_request_unit == (unit) && upsets_request_action == UPSETS_FLIP) \
-        case (upsets_request_copy) \
-          0: `LIA_CLCT_TB_FLIP_COPY(path.u_copy_a.copy_r) \
-          1: `LIA_CLCT_TB_FLIP_COPY(path.u_copy_b.copy_r) \
-          default: `LIA_CLCT_TB_FLIP_COPY(path.u_copy_c.copy_r) \
-        endcase
-
-`define LIA_CLCT_TB_FORCE_COPY(path) \
-    case (upsets_request_action) \
-      UPSETS_VOTE: begin \
-        upsets_vote_value = upsets_value; \
-        force path.vote = upsets_vote_value[$bits(path.vote)-1:0]; \
-      end \
-      UPSETS_LOAD: force path.i_load = 1'b1; \
-      UPSETS_RELEASE: begin \
-        release path.vote; \
-        release path.i_load; \
-      end \
-      default: ; \
-    endcase
-
-`define LIA_CLCT_TB_FORCE_AGENT(unit, path) \
-    always @(upsets_requests) \
-      if (upsets_request_unit == (unit)) \
-        case (upsets_request_copy) \
-          0: `LIA_CLCT_TB_FORCE_COPY(path.u_copy_a) \
-          1: `LIA_CLCT_TB_FORCE_COPY(path.u_copy_b) \
-          default: `LIA_CLCT_TB_FORCE_COPY(path.u_copy_c) \
-        endcase
-
-`LIA_CLCT_TB_FLIP_AGENT(UPSETS_SCRATCH, dut.u_cfg.u_regs.u_scratch)
-`LIA_CLCT_TB_FLIP_AGENT(UPSETS_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl)
-`LIA_CLCT_TB_FLIP_AGENT(UPSETS_ORBIT, dut.u_cfg.u_regs.u_fast.u_orbit)
-`LIA_CLCT_TB_FLIP_AGENT(UPSETS_HOLD_VALID, dut.u_cfg.u_access.u_hold.u_valid)
-`LIA_CLCT_TB_FLIP_AGENT(UPSETS_WRITE_REQUEST, dut.u_cfg.u_access.u_tap.u_wr_req)
-`LIA_CLCT_TB_FORCE_AGENT(UPSETS_SCRATCH, dut.u_cfg.u_regs.u_scratch)
-`LIA_CLCT_TB_FORCE_AGENT(UPSETS_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl)
-`LIA_CLCT_TB_FORCE_AGENT(UPSETS_PHASE, dut.u_fast.u_phase)
-`LIA_CLCT_TB_FORCE_AGENT(UPSETS_BXN, dut.u_fast.u_bxn)
+`LIA_TB_FLIP_AGENT(UPSETS_SCRATCH, dut.u_cfg.u_regs.u_scratch)
+`LIA_TB_FLIP_AGENT(UPSETS_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl)
+`LIA_TB_FLIP_AGENT(UPSETS_ORBIT, dut.u_cfg.u_regs.u_fast.u_orbit)
+`LIA_TB_FLIP_AGENT(UPSETS_HOLD_VALID, dut.u_cfg.u_access.u_hold.u_valid)
+`LIA_TB_FLIP_AGENT(UPSETS_WRITE_REQUEST, dut.u_cfg.u_access.u_tap.u_wr_req)
+`LIA_TB_FORCE_AGENT(UPSETS_SCRATCH, dut.u_cfg.u_regs.u_scratch)
+`LIA_TB_FORCE_AGENT(UPSETS_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl)
+`LIA_TB_FORCE_AGENT(UPSETS_PHASE, dut.u_fast.u_phase)
+`LIA_TB_FORCE_AGENT(UPSETS_BXN, dut.u_fast.u_bxn)
 
 // one copy flipped for the cycle in which the macro's negedge falls
 `define LIA_CLCT_TB_UPSET_COPY(unit, copy, path, bit_index, cycle_var) \
@@ -94,7 +35,7 @@ logic [31:0] upsets_vote_value;
       upsets_value = '0; \
       upsets_value[$bits(path)-1:0] = path; \
       upsets_value[(bit_index)%$bits(path)] ^= 1'b1; \
-      `LIA_CLCT_TB_UPSETS_REQUEST(unit, copy, UPSETS_FLIP) \
+      `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_FLIP, upsets_value) \
       cycle_var = cycle; \
       #1; \
     end
@@ -280,12 +221,12 @@ typedef struct {
       upsets_value = '0; \
       upsets_value[width-1:0] = path.forced.vote; \
       upsets_value[bit_index] ^= 1'b1; \
-      if ((kind) == 0) `LIA_CLCT_TB_UPSETS_REQUEST(unit, copy, UPSETS_VOTE) \
-      else `LIA_CLCT_TB_UPSETS_REQUEST(unit, copy, UPSETS_LOAD) \
+      if ((kind) == 0) `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_VOTE, upsets_value) \
+      else `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_LOAD, upsets_value) \
       #1; \
       result.held = path.o_q === path.other.copy_r; \
       @(negedge clk); \
-      `LIA_CLCT_TB_UPSETS_REQUEST(unit, copy, UPSETS_RELEASE) \
+      `LIA_TB_FORCE_REQUEST(unit, copy, FORCE_RELEASE, upsets_value) \
       #1; \
       result.wrong = path.forced.copy_r !== path.other.copy_r; \
       result.held &= path.o_q === path.other.copy_r; \

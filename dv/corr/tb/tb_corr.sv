@@ -141,6 +141,9 @@ lia_corr_tb_source source;
     end
   end
 
+  `include "lia_tb_force.svh"
+  `LIA_TB_FORCE_STATE(32)
+
   `include "lia_corr_tb_tasks.svh"
   `include "tests_corr_random.svh"
   `include "tests_corr_directed.svh"

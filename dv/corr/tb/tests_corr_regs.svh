@@ -375,32 +375,16 @@ task automatic test_corr_header();
   finish_test();
 endtask
 
-// A flop of the design loaded with a value between two edges. As for the flips of the upset tests,
-// the force is made in the same time step by a process that never waits.
+// a flop of the design loaded with a value between two edges
 localparam int PRESET_TRANSITIONS = 0;
 
-int preset_requests = 0;
-int preset_request_target;
-logic [31:0] preset_request_value;
-logic [31:0] preset_value;
-
-`define LIA_CORR_TB_PRESET_AGENT(target, path) \
-    always @(preset_requests) \
-      if (preset_request_target == (target)) begin \
-        preset_value = preset_request_value; \
-        force path = preset_value[$bits(path)-1:0]; \
-        release path; \
-      end
-
-`LIA_CORR_TB_PRESET_AGENT(PRESET_TRANSITIONS,
-                          dut.u_cfg.u_counters.g_input[0].g_phase[4].u_transitions.count_r)
+`LIA_TB_DEPOSIT_AGENT(PRESET_TRANSITIONS,
+                      dut.u_cfg.u_counters.g_input[0].g_phase[4].u_transitions.count_r)
 
 `define LIA_CORR_TB_PRESET(target, value) \
     begin \
       @(negedge clk); \
-      preset_request_target = (target); \
-      preset_request_value = (value); \
-      preset_requests++; \
+      `LIA_TB_FORCE_REQUEST(target, 0, FORCE_DEPOSIT, value) \
       #1; \
     end
 

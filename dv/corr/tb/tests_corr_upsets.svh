@@ -10,39 +10,14 @@ localparam int UPSET_BXN = 7;
 
 logic [31:0] upsets_value;
 
-// A test asks for a flip, and the processes below make it in the same time step. They never wait,
-// because Verilator evaluates the logic behind a signal forced from a waiting process again at
-// every scheduling step, which made coverage runs several times slower.
-int upsets_requests = 0;
-int upsets_request_target;
-int upsets_request_copy;
-logic [31:0] upsets_flip_value;
-
-// a force released at once leaves the flipped value in the copy until its next clock edge
-`define LIA_CORR_TB_DEPOSIT(path) \
-    begin \
-      upsets_flip_value = upsets_value; \
-      force path = upsets_flip_value[$bits(path)-1:0]; \
-      release path; \
-    end
-
-`define LIA_CORR_TB_FLIP_AGENT(target, path) \
-    always @(upsets_requests) \
-      if (upsets_request_target == (target)) \
-        case (upsets_request_copy) \
-          0: `LIA_CORR_TB_DEPOSIT(path.u_copy_a.copy_r) \
-          1: `LIA_CORR_TB_DEPOSIT(path.u_copy_b.copy_r) \
-          default: `LIA_CORR_TB_DEPOSIT(path.u_copy_c.copy_r) \
-        endcase
-
-`LIA_CORR_TB_FLIP_AGENT(UPSET_SCRATCH, dut.u_cfg.u_regs.u_scratch)
-`LIA_CORR_TB_FLIP_AGENT(UPSET_ALCT_CTRL, dut.u_cfg.u_regs.g_input[0].u_input_ctrl)
-`LIA_CORR_TB_FLIP_AGENT(UPSET_CLCT_CTRL, dut.u_cfg.u_regs.g_input[1].u_input_ctrl)
-`LIA_CORR_TB_FLIP_AGENT(UPSET_MATCH_CTRL, dut.u_cfg.u_regs.u_match_ctrl)
-`LIA_CORR_TB_FLIP_AGENT(UPSET_FAST_CTRL, dut.u_cfg.u_regs.u_fast.u_fast_ctrl)
-`LIA_CORR_TB_FLIP_AGENT(UPSET_ORBIT, dut.u_cfg.u_regs.u_fast.u_orbit)
-`LIA_CORR_TB_FLIP_AGENT(UPSET_PHASE, dut.u_fast.u_phase)
-`LIA_CORR_TB_FLIP_AGENT(UPSET_BXN, dut.u_fast.u_bxn)
+`LIA_TB_FLIP_AGENT(UPSET_SCRATCH, dut.u_cfg.u_regs.u_scratch)
+`LIA_TB_FLIP_AGENT(UPSET_ALCT_CTRL, dut.u_cfg.u_regs.g_input[0].u_input_ctrl)
+`LIA_TB_FLIP_AGENT(UPSET_CLCT_CTRL, dut.u_cfg.u_regs.g_input[1].u_input_ctrl)
+`LIA_TB_FLIP_AGENT(UPSET_MATCH_CTRL, dut.u_cfg.u_regs.u_match_ctrl)
+`LIA_TB_FLIP_AGENT(UPSET_FAST_CTRL, dut.u_cfg.u_regs.u_fast.u_fast_ctrl)
+`LIA_TB_FLIP_AGENT(UPSET_ORBIT, dut.u_cfg.u_regs.u_fast.u_orbit)
+`LIA_TB_FLIP_AGENT(UPSET_PHASE, dut.u_fast.u_phase)
+`LIA_TB_FLIP_AGENT(UPSET_BXN, dut.u_fast.u_bxn)
 
 // one copy flipped in one bit between two edges, so that exactly one cycle corrects it
 `define LIA_CORR_TB_FLIP(target, copy, path, width, bit_index, cycle_var) \
@@ -51,9 +26,7 @@ logic [31:0] upsets_flip_value;
       upsets_value = '0; \
       upsets_value[width-1:0] = path; \
       upsets_value[(bit_index)%(width)] ^= 1'b1; \
-      upsets_request_target = (target); \
-      upsets_request_copy = (copy); \
-      upsets_requests++; \
+      `LIA_TB_FORCE_REQUEST(target, copy, FORCE_FLIP, upsets_value) \
       cycle_var = cycle; \
       #1; \
     end

@@ -16,7 +16,9 @@ module lia_cfg_upset #(
   logic [NUM_REGS-1:0] correction_r;
   logic upset_r;
   logic [UPSET_DELAY-1:0] clear_r;
-  logic upset_flag_r;
+  logic upset_flag;
+  logic [2:0] flag_vote;
+  logic [2:0] flag_d;
 
   logic [NUM_REGS-1:0] load;
   logic [NUM_REGS-1:0] mismatch;
@@ -46,19 +48,30 @@ module lia_cfg_upset #(
     end
   end
 
-  // sticky upset flag
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      upset_flag_r <= 1'b0;
-    end else if (upset_r) begin
-      upset_flag_r <= 1'b1;
-    end else if (clear_r[UPSET_DELAY-1]) begin
-      upset_flag_r <= 1'b0;
-    end
+  // Sticky upset flag, triplicated because every event header carries it. The pulses before it
+  // stay single, because an upset of one of them lasts one cycle and is itself an upset to report.
+  for (genvar k = 0; k < 3; k++) begin : g_copy
+    assign flag_d[k] = upset_r || (flag_vote[k] && !clear_r[UPSET_DELAY-1]);
   end
 
+  // corrections of status state are not configuration upsets, so the mismatch flag stays open
+  /* verilator lint_off PINCONNECTEMPTY */
+  lia_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_flag (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load('1),
+      .i_d(flag_d),
+      .o_q(upset_flag),
+      .o_vote(flag_vote),
+      .o_mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   assign o_upset = upset_r;
-  assign o_flag  = upset_flag_r;
+  assign o_flag  = upset_flag;
 
 `ifndef SYNTHESIS
   // Checks that look back are off at a reset edge and at the edge after it. The simulator

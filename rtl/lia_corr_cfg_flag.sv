@@ -10,28 +10,57 @@ module lia_corr_cfg_flag
 );
 
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
+  localparam int SET = 0;
+  localparam int CLEAR = 1;
 
-  logic set_r;
-  logic clear_r;
-  logic flag_r;
+  logic flag;
+  logic [2:0] flag_vote;
+  logic [2:0] flag_d;
+  logic [2:0][1:0] pending_vote;
+  logic [2:0][1:0] pending_d;
+  logic last_phase;
 
-  // the requests of one bx are gathered and act together at its end, where a set wins
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      set_r   <= 1'b0;
-      clear_r <= 1'b0;
-      flag_r  <= 1'b0;
-    end else if (i_phase == LAST_PHASE) begin
-      set_r   <= 1'b0;
-      clear_r <= 1'b0;
-      flag_r  <= (flag_r && !(clear_r || i_clear)) || set_r || i_set;
-    end else begin
-      set_r   <= set_r || i_set;
-      clear_r <= clear_r || i_clear;
-    end
+  assign last_phase = (i_phase == LAST_PHASE);
+
+  // The requests of one bx are gathered and act together at its end, where a set wins. Each copy
+  // takes its next value from its own vote.
+  for (genvar k = 0; k < 3; k++) begin : g_copy
+    assign pending_d[k][SET] = !last_phase && (pending_vote[k][SET] || i_set);
+    assign pending_d[k][CLEAR] = !last_phase && (pending_vote[k][CLEAR] || i_clear);
+    assign flag_d[k] = last_phase ? ((flag_vote[k] && !(pending_vote[k][CLEAR] || i_clear))
+        || pending_vote[k][SET] || i_set) : flag_vote[k];
   end
 
-  assign o_flag = flag_r;
+  // corrections of status state are not configuration upsets, so the mismatch flags stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+  lia_tmr_reg #(
+      .WIDTH(2),
+      .RESET_VALUE('0)
+  ) u_pending (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load('1),
+      .i_d(pending_d),
+      .o_q(),
+      .o_vote(pending_vote),
+      .o_mismatch()
+  );
+
+  lia_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_flag (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load('1),
+      .i_d(flag_d),
+      .o_q(flag),
+      .o_vote(flag_vote),
+      .o_mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign o_flag = flag;
 
 `ifndef SYNTHESIS
   // Checks that look back are off at a reset edge and at the edge after it. The simulator

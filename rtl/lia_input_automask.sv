@@ -27,33 +27,73 @@ module lia_input_automask
   logic capture;
   assign capture = (i_phase == CAPTURE_PHASE);
 
-  // half-window position of the bx being captured; reset makes the capture in bx 0
-  // close an empty half-window so that counting starts cleanly at bx 0
-  logic [HALF_W-1:0] half_length_r;
-  logic [HALF_W-1:0] position_r;
-  logic last_r;
+  // Half-window position of the bx being captured, with its length and last-bx mark, all in one
+  // triplicated word. Reset makes the capture in bx 0 close an empty half-window, so that counting
+  // starts cleanly at bx 0.
+  typedef struct packed {
+    logic [HALF_W-1:0] length;
+    logic [HALF_W-1:0] position;
+    logic last;
+  } window_t;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      half_length_r <= HALF_DEFAULT;
-      position_r <= HALF_DEFAULT - HALF_W'(1);
-      last_r <= 1'b1;
-    end else begin
-      last_r <= (position_r >= half_length_r - HALF_W'(1));
+  localparam window_t WINDOW_RESET = '{
+      length: HALF_DEFAULT,
+      position: HALF_DEFAULT - HALF_W'(1),
+      last: 1'b1
+  };
+
+  // only the last-bx mark is read outside the copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  window_t window;
+  /* verilator lint_on UNUSEDSIGNAL */
+  window_t [2:0] window_vote;
+  window_t [2:0] window_d;
+  logic last;
+
+  for (genvar k = 0; k < 3; k++) begin : g_window_copy
+    always_comb begin
+      window_d[k] = window_vote[k];
+      window_d[k].last = (window_vote[k].position >= window_vote[k].length - HALF_W'(1));
       if (capture) begin
-        if (last_r) begin
-          position_r <= '0;
-          half_length_r <= i_half_window;
+        if (window_vote[k].last) begin
+          window_d[k].position = '0;
+          window_d[k].length   = i_half_window;
         end else begin
-          position_r <= position_r + HALF_W'(1);
+          window_d[k].position = window_vote[k].position + HALF_W'(1);
         end
       end
     end
   end
 
-  // occupancy counters and seen-low bits
+  // corrections of timing state are not configuration upsets, so the mismatch flag stays open
+  /* verilator lint_off PINCONNECTEMPTY */
+  lia_tmr_reg #(
+      .WIDTH($bits(window_t)),
+      .RESET_VALUE(WINDOW_RESET)
+  ) u_window (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load('1),
+      .i_d(window_d),
+      .o_q(window),
+      .o_vote(window_vote),
+      .o_mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign last = window.last;
+
+  // occupancy counters and seen-low bits, each channel with an even parity bit
   logic [NUM_CHANNELS-1:0][COUNT_W-1:0] count_r;
   logic [NUM_CHANNELS-1:0] seen_low_r;
+  logic [NUM_CHANNELS-1:0] parity_r;
+  logic [NUM_CHANNELS-1:0][COUNT_W-1:0] count_kept;
+  logic [NUM_CHANNELS-1:0] seen_low_kept;
+  logic [NUM_CHANNELS-1:0] seen_low_dropped;
+  logic [NUM_CHANNELS-1:0][COUNT_W-1:0] count_nxt;
+  logic [NUM_CHANNELS-1:0] seen_low_nxt;
+  logic [NUM_CHANNELS-1:0] parity_nxt;
+  logic [NUM_CHANNELS-1:0] parity_error;
   logic [NUM_CHANNELS-1:0] hot;
   logic [NUM_CHANNELS-1:0] stuck;
   logic [NUM_CHANNELS-1:0] set;
@@ -61,35 +101,56 @@ module lia_input_automask
   logic [NUM_CHANNELS-1:0] automask;
   logic [COUNT_W-1:0] threshold_less_one;
   logic hot_enable;
+  logic restart;
 
   assign threshold_less_one = i_hot_threshold - COUNT_W'(1);
   assign hot_enable = i_enable && (i_hot_threshold != '0);
+  assign restart = capture && last;
 
+  // A channel whose parity fails drops its half-window so far and sets no mask bit, so a single
+  // upset of its state cannot mask it. The sample of the cycle still counts when it opens a new
+  // half-window. The parity check selects between the two next values last, to keep it off the
+  // path through the increment and the parity of the result.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      hot[c]   = hot_enable && i_edges[c] && (count_r[c] == threshold_less_one);
-      stuck[c] = i_enable && last_r && !seen_low_r[c];
+      parity_error[c] = ^{count_r[c], seen_low_r[c], parity_r[c]};
+      hot[c] = hot_enable && i_edges[c] && (count_r[c] == threshold_less_one);
+      stuck[c] = i_enable && last && !seen_low_r[c];
+      set[c] = capture && !parity_error[c] && (hot[c] || stuck[c]);
+
+      if (restart) begin
+        count_kept[c] = '0;
+      end else if (capture && i_edges[c] && count_r[c] != COUNT_MAX) begin
+        count_kept[c] = count_r[c] + COUNT_W'(1);
+      end else begin
+        count_kept[c] = count_r[c];
+      end
+      seen_low_kept[c] = (!restart && seen_low_r[c]) || !i_filtered[c];
+      seen_low_dropped[c] = !restart || !i_filtered[c];
+
+      if (parity_error[c]) begin
+        count_nxt[c] = '0;
+        seen_low_nxt[c] = seen_low_dropped[c];
+        parity_nxt[c] = seen_low_dropped[c];
+      end else begin
+        count_nxt[c] = count_kept[c];
+        seen_low_nxt[c] = seen_low_kept[c];
+        parity_nxt[c] = ^{count_kept[c], seen_low_kept[c]};
+      end
     end
   end
 
-  assign set   = capture ? (hot | stuck) : '0;
   assign newly = set & ~automask;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
       seen_low_r <= '1;
+      parity_r <= '1;
     end else begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (capture) begin
-          if (last_r) begin
-            count_r[c] <= '0;
-          end else if (i_edges[c] && count_r[c] != COUNT_MAX) begin
-            count_r[c] <= count_r[c] + COUNT_W'(1);
-          end
-        end
-      end
-      seen_low_r <= ((capture && last_r) ? '0 : seen_low_r) | ~i_filtered;
+      count_r <= count_nxt;
+      seen_low_r <= seen_low_nxt;
+      parity_r <= parity_nxt;
     end
   end
 
@@ -191,6 +252,9 @@ module lia_input_automask
 
   a_set_in_capture :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !capture |-> (set == '0));
+
+  a_parity_error_sets_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (set & parity_error) == '0);
 `endif
 
 endmodule

@@ -17,13 +17,13 @@ opt_clean -purge
 
 # the clear request differs after a reset until the next phase 7, so it is no match point
 [match *]
-gold-nomatch u_cfg.clear_sync_error_r,u_cfg.sync_clear,u_cfg.u_sync_error.clear_r
-gate-nomatch u_cfg.clear_sync_error_r,u_cfg.sync_clear,u_cfg.u_sync_error.clear_r
+gold-nomatch u_cfg.clear_sync_error_r,u_cfg.sync_clear,u_cfg.u_sync_error.u_pending.u_copy_a.copy_r,u_cfg.u_sync_error.u_pending.u_copy_b.copy_r,u_cfg.u_sync_error.u_pending.u_copy_c.copy_r
+gate-nomatch u_cfg.clear_sync_error_r,u_cfg.sync_clear,u_cfg.u_sync_error.u_pending.u_copy_a.copy_r,u_cfg.u_sync_error.u_pending.u_copy_b.copy_r,u_cfg.u_sync_error.u_pending.u_copy_c.copy_r
 
 # the phase counter and the flag are proved together, so the induction sees a phase 7 in every eight
 # cycles
 [partition *]
-merge /phase|u_fast\.u_phase\..*|o_sync_error/
+merge /phase|u_fast\.u_phase\..*|u_cfg\.u_sync_error\..*|o_sync_error/
 
 # Only the merged partition holds the mutated logic, and it takes a sequential proof by k-induction,
 # because the sat strategy passes a flop whose reset value alone differs. The other partitions are

@@ -192,6 +192,14 @@ so a clear that takes effect in BX ``k`` applies from aligned BX ``k - 1``, and 
 ``k - 1`` sets the bit again after it. CNT_AUTOMASKED counts every ``S(c, j)`` that finds its bit
 clear.
 
+The half-window position, length and last-BX mark are triplicated and corrected in the next cycle, so an upset
+never moves a half-window boundary. Each line's count and low-seen bit carry an even parity bit. In a cycle in
+which a line's parity fails, the line sets no bit ``A``, its count becomes 0 and its low-seen bit becomes 1,
+which drops the half-window so far. When that cycle starts a new half-window, the new half-window begins from
+its first aligned BX as usual. A single upset of the detection state therefore never sets a bit ``A``. A line
+that stays hot or stuck is masked by the end of the half-window after the one in which the upset came, which
+is within ``automask_window`` BX of the upset.
+
 Pattern finder
 --------------
 
@@ -349,12 +357,11 @@ Every configuration bit is stored three times and the logic uses the majority. I
 write, each copy that differs from the majority is rewritten with it. Each cycle with such a correction
 increments CNT_UPSET once and sets the sticky upset flag. A write and a correction in one cycle give the
 written value and count nothing. A correction in the cycle in which the upset flag is cleared leaves it
-set. The phase counter, the BX counter and the automatic mask bits are triplicated in the same way without
-counting.
-
-The detection state of automatic masking (the half-window position and each line's count and low-seen
-bit) is held once. An upset there can set the mask bit of a quiet line, which then stays set until it is
-cleared through AUTOMASK, or can shift the half-window boundaries until the next reset.
+set. The phase counter, the BX counter, the automatic mask bits, the half-window state of automatic
+masking and the upset flag are triplicated in the same way without counting. The correction pulses that set
+the upset flag and count in CNT_UPSET are held once, because an upset of one of them lasts a single cycle
+and adds at most one count, and the flag it sets reports an upset that did happen. The count and low-seen
+bit of each line are protected by parity as given in "Automatic masking".
 
 Register map
 ------------

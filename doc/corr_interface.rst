@@ -327,6 +327,11 @@ The format error flag is sticky in the same way. It is set by a malformed segmen
 and cleared only by a write of ``COMMAND`` with ``clear_format_error`` set. It is shown in ``STATUS`` and is
 not carried in the LCTs.
 
+Both flags, and the set and clear requests gathered during a BX, are triplicated and corrected in the next
+cycle. A single upset of them therefore never sets or clears a flag and reaches no LCT. The registers that
+carry an input's segments and the results of its checks are held once, so an upset there can look like an
+error of that input and then sets a flag like one.
+
 Changes of setting
 ------------------
 
@@ -372,7 +377,10 @@ Every configuration bit is stored three times and the logic uses the majority. I
 write, each copy that differs from the majority is rewritten with it. Each cycle with such a correction
 increments ``CNT_UPSET`` once and sets the sticky upset flag. A write and a correction in one cycle give
 the written value and count nothing. A correction in the cycle in which the upset flag is cleared leaves it
-set. The phase counter and the BX counter are triplicated in the same way without counting.
+set. The phase counter, the BX counter, the upset flag and the sync and format error flags are triplicated
+in the same way without counting. The correction pulses that set the upset flag and count in
+``CNT_UPSET`` are held once, because an upset of one of them lasts a single cycle and adds at most one
+count, and the flag it sets reports an upset that did happen.
 
 Register map
 ------------

@@ -156,6 +156,14 @@ A channel that becomes hot or stuck is therefore masked within ``automask_window
 Counting goes on while ``automask_enable`` is clear, but no bit is set then. The bits are sticky status and are cleared by writing
 1 to them in the AUTOMASK registers. A bit that detection sets in the cycle of the clear stays set.
 
+The half-window position, length and last-BX mark are triplicated and corrected in the next cycle, so an upset
+never moves a half-window boundary. Each channel's count and low-seen bit carry an even parity bit. In a cycle
+in which a channel's parity fails, the channel sets no mask bit, its count becomes 0 and its low-seen bit
+becomes 1, which drops the half-window so far. When that cycle starts a new half-window, the new half-window
+begins from its first sample as usual. A single upset of the detection state therefore never sets a mask bit.
+A channel that stays hot or stuck is masked by the end of the half-window after the one in which the upset
+came, which is within ``automask_window`` BX of the upset.
+
 Pattern finder
 --------------
 
@@ -419,8 +427,11 @@ The flags in H2 are ``overflow`` (the event is empty because eight events with d
 ``lost`` (an L1A was lost since the previous event was created), ``bx0_error`` (the sticky BX0 error flag
 when the L1A arrived) and ``upset`` (the sticky configuration upset flag when the L1A arrived). For an L1A
 dated to BX ``l``, ``upset`` is set when a configuration correction came in a cycle up to phase 1 of BX
-``l + 1`` and no clear of the flag took effect after that cycle and by BX ``l + 1``. An overflow event is
-H0, H1, H2, T0 and T1 with a word count of 5.
+``l + 1`` and no clear of the flag took effect after that cycle and by BX ``l + 1``. The upset flag is
+triplicated, so an upset of the flag itself is corrected in the next cycle and reaches no header. The
+correction pulses that set it and count in CNT_UPSET are held once, because an upset of one of them lasts
+a single cycle and adds at most one count, and the flag it sets reports an upset that did happen. An
+overflow event is H0, H1, H2, T0 and T1 with a word count of 5.
 
 T1 is the CRC-32 of IEEE 802.3 over the words H0 to T0. It equals zlib's ``crc32`` of the byte string in
 which each word is taken little-endian (least significant byte first).

@@ -154,8 +154,10 @@ The common ``lia_input_automask`` runs on the NL comparator lines with ``CAPTURE
 start bit of aligned BX j in phase 4 of BX j+1, masked or not. The unit accumulates its stuck input in every
 cycle, so the aligned bits are passed in phase 3 only and all ones in the other phases. A bit set by the
 capture of aligned BX j, in phase 4 of BX j+1, masks from aligned BX j+1, and a clear pulse in phase 0 of BX
-k removes the bit before the decode of aligned BX k-1. The mask bits are a ``lia_tmr_reg``, and the count of
-newly set bits is added in three registered stages for CNT_AUTOMASKED.
+k removes the bit before the decode of aligned BX k-1. The mask bits and the half-window state are
+``lia_tmr_reg`` instances, each line's count and seen-low bit carry a parity bit that blocks the line's
+detection and drops its half-window when it fails, as in the anode block ("Automatic masking"), and the
+count of newly set bits is added in three registered stages for CNT_AUTOMASKED.
 
 Pattern counts and pre-trigger
 ------------------------------
@@ -240,8 +242,8 @@ the CFEBs present, and the addresses of absent CFEBs and strobes 2 and 4 read as
 Triplication and resets
 -----------------------
 
-The triplicated state is the register bank, the automatic mask bits, the write request of the TAP, the
-pending flag of the write hold and, in ``lia_fast``, the phase counter, the BX counter, the resync candidate
+The triplicated state is the register bank, the upset flag, the automatic mask bits and half-window state,
+the write request of the TAP, the pending flag of the write hold and, in ``lia_fast``, the phase counter, the BX counter, the resync candidate
 and the start flag. The free BX index and the L1A counter of
 ``lia_fast`` are not used by the cathode block and are removed by synthesis. Only the register bank counts
 its corrections. Each copy of a triplicated register votes the three copies and loads on its own load
@@ -267,7 +269,7 @@ Unit                              Flops    Triplicated
 ================================  =======  =============
 sampling and decoders (7 CFEBs)   5,911    0
 previous-BX settings and mask     371      0
-automatic masking                 3,533    1,008
+automatic masking                 3,931    1,101
 mask delay and one-shots          6,384    0
 layer bits and counts             10,080   0
 best pattern and pre-trigger      1,794    0
@@ -276,7 +278,7 @@ candidates                        1,573    0
 ghost cancellation                3,360    0
 sort stages                       1,453    0
 CLCT word and output              89       0
-configuration                     5,745    2,478
+configuration                     5,747    2,480
 fast control                      157      87
-total                             44,146   3,573
+total                             44,546   3,668
 ================================  =======  =============

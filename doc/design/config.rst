@@ -85,7 +85,11 @@ one per 24-bit word. An instance that is not loaded in a cycle and reports a mis
 that cycle. These flags are registered, ORed and registered again, so the upset flag sets three cycles after
 the correction and CNT_UPSET counts it one cycle later. The flag clear is delayed by the two cycles from
 the correction to the flag, so a correction before the cycle of the clear is cleared and one in that cycle
-keeps the flag set.
+keeps the flag set. The flag is a ``lia_tmr_reg`` (``u_flag``) that loads in every cycle, with each copy's
+next value taken from its own vote, because every anode event header carries it. The correction and
+upset pulses and the delayed clear stay single. An upset of a correction or upset pulse adds one count
+and sets the flag, which then reports the upset that did happen. An upset of the delayed clear clears the
+flag once, and CNT_UPSET still holds the count.
 
 The counter event inputs are registered at the boundary of ``lia_cfg_counters``. Every counter adds its
 increment in a 33-bit sum and holds all ones on a carry, and a clear wins over the increment.

@@ -305,7 +305,7 @@ the two sticky flags and the flush detection are its own. The addresses and fiel
      - Event inputs registered at the boundary, the counter clears (``lia_cfg_clear``), the block and
        input counters and the common ``lia_cfg_strobe_counters``
    * - ``lia_corr_cfg_flag``
-     - One sticky flag dated by BX, used for the sync error and the format error
+     - One triplicated sticky flag dated by BX, used for the sync error and the format error
    * - ``lia_corr_cfg_read``
      - Control word assembly and the common two-stage ``lia_cfg_read_stages``
 
@@ -346,6 +346,12 @@ Sync error and format error flags
 phase 7, where a set wins. The flag register therefore changes only at the start of phase 0, and during BX
 ``k + 1`` it holds ``F(k)``. The merge unit copies it into the LCTs it loads into ``o_lct`` at the start of
 the following BX, which gives ``F(j - 2)`` in the LCTs sent in BX ``j``.
+
+The flag (``u_flag``) and the set and clear requests gathered during the BX (``u_pending``) are
+``lia_tmr_reg`` instances that load in every cycle. Each copy computes its next value from its own votes,
+so an upset or a transient on one copy's logic is corrected in the next cycle. Their corrections are not
+counted. The request pulses and the COMMAND pulses that feed the unit are held once, so an upset of one of
+them acts as one request.
 
 .. list-table::
    :header-rows: 1

@@ -50,11 +50,19 @@ Automatic masking
 -----------------
 
 The half-window length is latched at every boundary, and one position counter with a registered
-last-BX flag serves all channels. Reset makes the capture in phase 4 of BX 0 close an empty
-half-window, so counting starts at BX 0 without special cases. In the capture of the last
-BX of a half-window the counts clear and every channel with no low filtered sample in it is
-marked stuck. The seen-low bit restarts with the first filtered sample of the next BX. A hot
-channel is marked in the capture where its count steps from threshold-1 to the threshold.
+last-BX flag serves all channels. The three fields are one ``lia_tmr_reg`` (``u_window``), each copy
+computing its next value from its own vote, and their corrections are not counted. Reset makes the
+capture in phase 4 of BX 0 close an empty half-window, so counting starts at BX 0 without special
+cases. In the capture of the last BX of a half-window the counts clear and every channel with no low
+filtered sample in it is marked stuck. The seen-low bit restarts with the first filtered sample of the
+next BX. A hot channel is marked in the capture where its count steps from threshold-1 to the threshold.
+
+Each channel's count and seen-low bit are held once with an even parity bit (``parity_r``). A channel
+whose parity fails is blocked from setting its mask bit in that cycle, and its next count is 0 and its
+next seen-low bit 1, or the cycle's own sample when the cycle opens a new half-window. The next value
+and its parity are computed as if the parity were good, and the parity check selects the dropped value
+last, so the check is not in series with the increment and the parity tree. Triplicating the count and
+seen-low bit instead would add 14 flops per channel, against one for the parity bit.
 
 The count of newly set bits is added in three registered stages (groups, slices, total).
 
@@ -76,9 +84,10 @@ low count                         5                     no
 edge and qualified accumulators   2                     no
 raw edge and hit outputs          2                     no
 one-shot count and output         5                     no
-occupancy count and seen-low      7                     no
+count, seen-low and parity        8                     no
 automask                          3                     yes
 ================================  ====================  ==================
 
-This is 38 flops per channel (25,536 at seven slices). The automask bits are the only
-triplicated state of the unit.
+This is 39 flops per channel (26,208 at seven slices), with the 93 flops of the triplicated
+half-window state beside them. The automask bits and the half-window state are the only triplicated
+state of the unit.

@@ -15,13 +15,14 @@ prep -top lia_corr_cfg_timed
 flatten
 opt_clean -purge
 
-# the clear request differs after a reset until the next phase 7, so it is no match point
+# the clear request and its gathered copies differ after a reset until the next phase 7, so they are
+# no match points
 [match *]
-gold-nomatch u_cfg.clear_sync_error_r,u_cfg.sync_clear,u_cfg.u_sync_error.u_pending.u_copy_a.copy_r,u_cfg.u_sync_error.u_pending.u_copy_b.copy_r,u_cfg.u_sync_error.u_pending.u_copy_c.copy_r
-gate-nomatch u_cfg.clear_sync_error_r,u_cfg.sync_clear,u_cfg.u_sync_error.u_pending.u_copy_a.copy_r,u_cfg.u_sync_error.u_pending.u_copy_b.copy_r,u_cfg.u_sync_error.u_pending.u_copy_c.copy_r
+gold-nomatch u_cfg.clear_sync_error_r,u_cfg.sync_clear,u_cfg.u_sync_error.pending_*,u_cfg.u_sync_error.u_pending.*
+gate-nomatch u_cfg.clear_sync_error_r,u_cfg.sync_clear,u_cfg.u_sync_error.pending_*,u_cfg.u_sync_error.u_pending.*
 
 # the phase counter and the flag are proved together, so the induction sees a phase 7 in every eight
-# cycles
+# cycles, and the merged partition takes the name of the flag's first copy
 [partition *]
 merge /phase|u_fast\.u_phase\..*|u_cfg\.u_sync_error\..*|o_sync_error/
 
@@ -31,9 +32,9 @@ merge /phase|u_fast\.u_phase\..*|u_cfg\.u_sync_error\..*|o_sync_error/
 [strategy sby]
 use sby
 depth 12
-apply lia_corr_cfg_timed.phase
+apply lia_corr_cfg_timed.u_cfg.u_sync_error.u_flag.copy_a
 
 [strategy sat]
 use sat
 depth 2
-noapply lia_corr_cfg_timed.phase
+noapply lia_corr_cfg_timed.u_cfg.u_sync_error.u_flag.copy_a

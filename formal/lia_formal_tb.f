@@ -1,4 +1,5 @@
 ../rtl/lia_common_pkg.sv
+../rtl/lia_cfg_fast_pkg.sv
 ../rtl/lia_pkg.sv
 ../rtl/lia_reg_pkg.sv
 ../rtl/lia_clct_pkg.sv

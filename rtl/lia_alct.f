@@ -1,5 +1,6 @@
 +incdir+.
 lia_common_pkg.sv
+lia_cfg_fast_pkg.sv
 lia_pkg.sv
 lia_reg_pkg.sv
 lia_sync.sv
@@ -34,9 +35,13 @@ lia_tap.sv
 lia_cfg_hold.sv
 lia_cfg_access.sv
 lia_cfg_upset.sv
-lia_cfg_regs.sv
 lia_cfg_counter.sv
 lia_cfg_clear.sv
+lia_cfg_write.sv
+lia_cfg_fast_regs.sv
+lia_cfg_strobe_counters.sv
+lia_cfg_read_stages.sv
+lia_cfg_regs.sv
 lia_cfg_counters.sv
 lia_cfg_read.sv
 lia_spy.sv

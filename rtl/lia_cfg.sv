@@ -58,6 +58,7 @@ module lia_cfg
   logic [31:0] apply_data;
 
   cfg_t cfg;
+  fast_cfg_t fast;
   logic [31:0] scratch;
   logic upset;
   logic upset_flag;
@@ -114,6 +115,7 @@ module lia_cfg
       .o_hot_mask(o_hot_mask),
       .o_inject_pattern(o_inject_pattern),
       .o_phase_delay(o_phase_delay),
+      .o_fast(fast),
       .o_upset(upset),
       .o_upset_flag(upset_flag)
   );
@@ -207,6 +209,7 @@ module lia_cfg
       .o_rd_valid(rd_valid),
       .o_rd_data(rd_data),
       .i_cfg(cfg),
+      .i_fast(fast),
       .i_scratch(scratch),
       .i_status(status),
       .i_spy_status(spy_status),

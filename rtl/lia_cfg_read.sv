@@ -1,4 +1,5 @@
 module lia_cfg_read
+  import lia_cfg_fast_pkg::*;
   import lia_pkg::*;
   import lia_reg_pkg::*;
 #(
@@ -8,28 +9,31 @@ module lia_cfg_read
     localparam int SLOT_W = $clog2(SPY_BX),
     localparam int WORD_W = 5
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_rd_req,
-    input  logic [            15:0]       i_rd_addr,
-    output logic                          o_rd_valid,
-    output logic [            31:0]       o_rd_data,
-    // sources
-    input  cfg_t                          i_cfg,
-    input  logic [            31:0]       i_scratch,
-    input  logic [            31:0]       i_status,
-    input  logic [            31:0]       i_spy_status,
-    input  logic [NUM_CHANNELS-1:0]       i_hot_mask,
-    input  logic [NUM_CHANNELS-1:0]       i_inject_pattern,
-    input  logic [  NUM_GROUPS-1:0][ 2:0] i_phase_delay,
-    input  logic [NUM_CHANNELS-1:0]       i_automask,
-    input  logic [            31:0][31:0] i_counts,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_rd_req,
+    input  logic      [            15:0]       i_rd_addr,
+    output logic                               o_rd_valid,
+    output logic      [            31:0]       o_rd_data,
+    // sources, the fast control fields of i_cfg are read from i_fast
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                               i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  fast_cfg_t                          i_fast,
+    input  logic      [            31:0]       i_scratch,
+    input  logic      [            31:0]       i_status,
+    input  logic      [            31:0]       i_spy_status,
+    input  logic      [NUM_CHANNELS-1:0]       i_hot_mask,
+    input  logic      [NUM_CHANNELS-1:0]       i_inject_pattern,
+    input  logic      [  NUM_GROUPS-1:0][ 2:0] i_phase_delay,
+    input  logic      [NUM_CHANNELS-1:0]       i_automask,
+    input  logic      [            31:0][31:0] i_counts,
     // spy words
-    output logic                          o_spy_rd_req,
-    output logic [      SLOT_W-1:0]       o_spy_rd_slot,
-    output logic [      WORD_W-1:0]       o_spy_rd_word,
-    input  logic                          i_spy_rd_valid,
-    input  logic [            31:0]       i_spy_rd_data
+    output logic                               o_spy_rd_req,
+    output logic      [      SLOT_W-1:0]       o_spy_rd_slot,
+    output logic      [      WORD_W-1:0]       o_spy_rd_word,
+    input  logic                               i_spy_rd_valid,
+    input  logic      [            31:0]       i_spy_rd_data
 );
 
   localparam int MASK_WORDS = NUM_CHANNELS / 32;
@@ -149,17 +153,8 @@ module lia_cfg_read
       LIA_REG_ACCEL_ENVELOPE: begin
         control_word[LIA_ENVELOPE_SHIFT+:LIA_ENVELOPE_BITS] = LIA_ENVELOPE_BITS'(i_cfg.accel_envelope);
       end
-      LIA_REG_FAST_CTRL: begin
-        control_word[LIA_FAST_CTRL_STROBE_MIN_WIDTH_SHIFT+:LIA_FAST_CTRL_STROBE_MIN_WIDTH_BITS] =
-            i_cfg.strobe_min_width;
-        control_word[LIA_FAST_CTRL_STROBE_MAX_WIDTH_SHIFT+:LIA_FAST_CTRL_STROBE_MAX_WIDTH_BITS] =
-            i_cfg.strobe_max_width;
-        control_word[LIA_FAST_CTRL_AUTO_RESYNC_SHIFT] = i_cfg.auto_resync;
-      end
-      LIA_REG_ORBIT: begin
-        control_word[LIA_ORBIT_LENGTH_SHIFT+:LIA_ORBIT_LENGTH_BITS] = i_cfg.orbit_length;
-        control_word[LIA_ORBIT_BXN_OFFSET_SHIFT+:LIA_ORBIT_BXN_OFFSET_BITS] = i_cfg.bxn_offset;
-      end
+      LIA_REG_FAST_CTRL: control_word = cfg_fast_ctrl_word(i_fast);
+      LIA_REG_ORBIT: control_word = cfg_orbit_word(i_fast);
       LIA_REG_L1A_OFFSET: begin
         control_word[LIA_L1A_OFFSET_SHIFT+:LIA_L1A_OFFSET_BITS] = i_cfg.l1a_offset;
       end

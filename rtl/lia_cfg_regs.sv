@@ -6,19 +6,20 @@ module lia_cfg_regs
     localparam int NUM_CHANNELS = NUM_SLICES * SLICE_CHANNELS,
     localparam int NUM_GROUPS   = NUM_SLICES * NUM_LAYERS
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic [             2:0]      i_apply,
-    input  logic [            15:0]      i_addr,
-    input  logic [            31:0]      i_data,
-    input  logic                         i_clear_upset,
-    output cfg_t                         o_cfg,
-    output logic [            31:0]      o_scratch,
-    output logic [NUM_CHANNELS-1:0]      o_hot_mask,
-    output logic [NUM_CHANNELS-1:0]      o_inject_pattern,
-    output logic [  NUM_GROUPS-1:0][2:0] o_phase_delay,
-    output logic                         o_upset,
-    output logic                         o_upset_flag
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic      [             2:0]      i_apply,
+    input  logic      [            15:0]      i_addr,
+    input  logic      [            31:0]      i_data,
+    input  logic                              i_clear_upset,
+    output cfg_t                              o_cfg,
+    output logic      [            31:0]      o_scratch,
+    output logic      [NUM_CHANNELS-1:0]      o_hot_mask,
+    output logic      [NUM_CHANNELS-1:0]      o_inject_pattern,
+    output logic      [  NUM_GROUPS-1:0][2:0] o_phase_delay,
+    output fast_cfg_t                         o_fast,
+    output logic                              o_upset,
+    output logic                              o_upset_flag
 );
 
   localparam int MASK_WORDS = NUM_CHANNELS / 32;
@@ -35,9 +36,9 @@ module lia_cfg_regs
   localparam int R_TRIG_CTRL = 4;
   localparam int R_COLLISION_ENVELOPE = 5;
   localparam int R_ACCEL_ENVELOPE = 6;
-  localparam int R_FAST_CTRL = 7;
-  localparam int R_ORBIT = 8;
-  localparam int R_L1A_OFFSET = 9;
+  localparam int R_FAST = 7;
+  localparam int NUM_FAST_REGS = 2;
+  localparam int R_L1A_OFFSET = R_FAST + NUM_FAST_REGS;
   localparam int R_READOUT_CTRL = 10;
   localparam int R_READOUT_ID = 11;
   localparam int R_SPY_CTRL = 12;
@@ -75,17 +76,6 @@ module lia_cfg_regs
     logic [2:0] valid_threshold;
     logic [2:0] pretrig_threshold;
   } trig_ctrl_t;
-
-  typedef struct packed {
-    logic       auto_resync;
-    logic [3:0] max_width;
-    logic [3:0] min_width;
-  } fast_ctrl_t;
-
-  typedef struct packed {
-    logic [BXN_W-1:0] bxn_offset;
-    logic [BXN_W-1:0] length;
-  } orbit_t;
 
   typedef struct packed {
     logic [PRE_BINS_W-1:0] pre_bins;
@@ -133,14 +123,13 @@ module lia_cfg_regs
       valid_threshold: CFG_DEFAULT.valid_threshold,
       pretrig_threshold: CFG_DEFAULT.pretrig_threshold
   };
-  localparam fast_ctrl_t FAST_CTRL_RESET = '{
+  localparam fast_cfg_t FAST_RESET = '{
+      strobe_min_width: CFG_DEFAULT.strobe_min_width,
+      strobe_max_width: CFG_DEFAULT.strobe_max_width,
       auto_resync: CFG_DEFAULT.auto_resync,
-      max_width: CFG_DEFAULT.strobe_max_width,
-      min_width: CFG_DEFAULT.strobe_min_width
-  };
-  localparam orbit_t ORBIT_RESET = '{
+      orbit_length: CFG_DEFAULT.orbit_length,
       bxn_offset: CFG_DEFAULT.bxn_offset,
-      length: CFG_DEFAULT.orbit_length
+      l1a_offset: CFG_DEFAULT.l1a_offset
   };
   localparam readout_ctrl_t READOUT_CTRL_RESET = '{
       pre_bins: CFG_DEFAULT.pre_bins,
@@ -159,8 +148,8 @@ module lia_cfg_regs
 
   logic [NUM_REGS-1:0] select;
   logic [NUM_REGS-1:0][2:0] load;
-  logic [NUM_REGS-1:0] written;
   logic [NUM_REGS-1:0] mismatch;
+  logic [NUM_FAST_REGS-1:0] fast_select;
 
   input_ctrl_t input_ctrl_d;
   input_ctrl_t input_ctrl_q;
@@ -172,10 +161,7 @@ module lia_cfg_regs
   trig_ctrl_t trig_ctrl_q;
   logic [LIA_ENVELOPE_BITS-1:0] collision_envelope_q;
   logic [LIA_ENVELOPE_BITS-1:0] accel_envelope_q;
-  fast_ctrl_t fast_ctrl_d;
-  fast_ctrl_t fast_ctrl_q;
-  orbit_t orbit_d;
-  orbit_t orbit_q;
+  fast_cfg_t fast;
   logic [L1A_NUM_W-1:0] l1a_offset_q;
   readout_ctrl_t readout_ctrl_d;
   readout_ctrl_t readout_ctrl_q;
@@ -195,8 +181,7 @@ module lia_cfg_regs
     select[R_TRIG_CTRL] = (i_addr == LIA_REG_TRIG_CTRL);
     select[R_COLLISION_ENVELOPE] = (i_addr == LIA_REG_COLLISION_ENVELOPE);
     select[R_ACCEL_ENVELOPE] = (i_addr == LIA_REG_ACCEL_ENVELOPE);
-    select[R_FAST_CTRL] = (i_addr == LIA_REG_FAST_CTRL);
-    select[R_ORBIT] = (i_addr == LIA_REG_ORBIT);
+    select[R_FAST+:NUM_FAST_REGS] = fast_select;
     select[R_L1A_OFFSET] = (i_addr == LIA_REG_L1A_OFFSET);
     select[R_READOUT_CTRL] = (i_addr == LIA_REG_READOUT_CTRL);
     select[R_READOUT_ID] = (i_addr == LIA_REG_READOUT_ID);
@@ -207,14 +192,6 @@ module lia_cfg_regs
     for (int w = 0; w < MASK_WORDS; w++) begin
       select[R_HOT_MASK+w] = (int'(i_addr) == int'(LIA_REG_HOT_MASK) + w);
       select[R_INJECT_PATTERN+w] = (int'(i_addr) == int'(LIA_REG_INJECT_PATTERN) + w);
-    end
-  end
-
-  // each copy loads on its own copy of the apply strobe
-  always_comb begin
-    for (int r = 0; r < NUM_REGS; r++) begin
-      load[r] = select[r] ? i_apply : 3'b000;
-      written[r] = |load[r];
     end
   end
 
@@ -273,25 +250,6 @@ module lia_cfg_regs
         +:
         LIA_TRIG_CTRL_PRETRIG_THRESHOLD_BITS
         ]
-    };
-    fast_ctrl_d = '{
-        auto_resync: i_data[LIA_FAST_CTRL_AUTO_RESYNC_SHIFT],
-        max_width:
-        i_data[
-        LIA_FAST_CTRL_STROBE_MAX_WIDTH_SHIFT
-        +:
-        LIA_FAST_CTRL_STROBE_MAX_WIDTH_BITS
-        ],
-        min_width:
-        i_data[
-        LIA_FAST_CTRL_STROBE_MIN_WIDTH_SHIFT
-        +:
-        LIA_FAST_CTRL_STROBE_MIN_WIDTH_BITS
-        ]
-    };
-    orbit_d = '{
-        bxn_offset: i_data[LIA_ORBIT_BXN_OFFSET_SHIFT+:LIA_ORBIT_BXN_OFFSET_BITS],
-        length: i_data[LIA_ORBIT_LENGTH_SHIFT+:LIA_ORBIT_LENGTH_BITS]
     };
     readout_ctrl_d = '{
         pre_bins: i_data[LIA_READOUT_CTRL_PRE_BINS_SHIFT+:LIA_READOUT_CTRL_PRE_BINS_BITS],
@@ -407,32 +365,6 @@ module lia_cfg_regs
   );
 
   lia_tmr_reg #(
-      .WIDTH($bits(fast_ctrl_t)),
-      .RESET_VALUE(FAST_CTRL_RESET)
-  ) u_fast_ctrl (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_load(load[R_FAST_CTRL]),
-      .i_d({3{fast_ctrl_d}}),
-      .o_q(fast_ctrl_q),
-      .o_vote(),
-      .o_mismatch(mismatch[R_FAST_CTRL])
-  );
-
-  lia_tmr_reg #(
-      .WIDTH($bits(orbit_t)),
-      .RESET_VALUE(ORBIT_RESET)
-  ) u_orbit (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_load(load[R_ORBIT]),
-      .i_d({3{orbit_d}}),
-      .o_q(orbit_q),
-      .o_vote(),
-      .o_mismatch(mismatch[R_ORBIT])
-  );
-
-  lia_tmr_reg #(
       .WIDTH(L1A_NUM_W),
       .RESET_VALUE(CFG_DEFAULT.l1a_offset)
   ) u_l1a_offset (
@@ -534,6 +466,22 @@ module lia_cfg_regs
 
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // fast control registers
+  lia_cfg_fast_regs #(
+      .FAST_CTRL_ADDR(LIA_REG_FAST_CTRL),
+      .ORBIT_ADDR(LIA_REG_ORBIT),
+      .RESET_VALUE(FAST_RESET)
+  ) u_fast (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_addr(i_addr),
+      .i_load(load[R_FAST+:NUM_FAST_REGS]),
+      .i_data(i_data),
+      .o_fast(fast),
+      .o_select(fast_select),
+      .o_mismatch(mismatch[R_FAST+:NUM_FAST_REGS])
+  );
+
   // voted configuration
   always_comb begin
     o_cfg = CFG_DEFAULT;
@@ -557,11 +505,11 @@ module lia_cfg_regs
     o_cfg.trig_mode = trig_ctrl_q.trig_mode;
     o_cfg.pref_mode = trig_ctrl_q.pref_mode;
     o_cfg.ghost_distance = trig_ctrl_q.ghost_distance;
-    o_cfg.strobe_min_width = fast_ctrl_q.min_width;
-    o_cfg.strobe_max_width = fast_ctrl_q.max_width;
-    o_cfg.auto_resync = fast_ctrl_q.auto_resync;
-    o_cfg.orbit_length = orbit_q.length;
-    o_cfg.bxn_offset = orbit_q.bxn_offset;
+    o_cfg.strobe_min_width = fast.strobe_min_width;
+    o_cfg.strobe_max_width = fast.strobe_max_width;
+    o_cfg.auto_resync = fast.auto_resync;
+    o_cfg.orbit_length = fast.orbit_length;
+    o_cfg.bxn_offset = fast.bxn_offset;
     o_cfg.l1a_offset = l1a_offset_q;
     o_cfg.l1a_latency = readout_ctrl_q.l1a_latency;
     o_cfg.window = readout_ctrl_q.window;
@@ -573,31 +521,25 @@ module lia_cfg_regs
     o_cfg.spy_bxn = spy_ctrl_q.bxn;
   end
 
+  always_comb begin
+    o_fast = fast;
+    o_fast.l1a_offset = l1a_offset_q;
+  end
+
   assign o_phase_delay = delay_t'(delay_q);
 
-  lia_cfg_upset #(
+  lia_cfg_write #(
       .NUM_REGS(NUM_REGS)
-  ) u_upset (
+  ) u_write (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_load(written),
+      .i_apply(i_apply),
+      .i_select(select),
       .i_mismatch(mismatch),
-      .i_clear(i_clear_upset),
+      .i_clear_upset(i_clear_upset),
+      .o_load(load),
       .o_upset(o_upset),
-      .o_flag(o_upset_flag)
+      .o_upset_flag(o_upset_flag)
   );
-
-`ifndef SYNTHESIS
-  a_load_at_bx_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |load |-> |i_apply);
-
-  a_one_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(select));
-
-  a_copies_equal_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|select && i_apply == '1) |=> ((mismatch & $past(
-      select
-  )) == '0));
-`endif
 
 endmodule

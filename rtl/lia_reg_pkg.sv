@@ -3,6 +3,7 @@ package lia_reg_pkg;
   // the map is shared with the software header, so the rtl reads only part of it
   /* verilator lint_off UNUSEDPARAM */
 
+  import lia_cfg_fast_pkg::*;
   import lia_pkg::*;
 
   function automatic logic [31:0] field_mask(int shift, int bits);
@@ -142,18 +143,16 @@ package lia_reg_pkg;
   localparam int LIA_ENVELOPE_SHIFT = 0;
   localparam int LIA_ENVELOPE_BITS = NUM_LAYERS * ENV_OFFSETS;
 
-  // FAST_CTRL
-  localparam int LIA_FAST_CTRL_STROBE_MIN_WIDTH_SHIFT = 0;
-  localparam int LIA_FAST_CTRL_STROBE_MIN_WIDTH_BITS = 4;
-  localparam int LIA_FAST_CTRL_STROBE_MAX_WIDTH_SHIFT = 4;
-  localparam int LIA_FAST_CTRL_STROBE_MAX_WIDTH_BITS = 4;
-  localparam int LIA_FAST_CTRL_AUTO_RESYNC_SHIFT = 8;
-
-  // ORBIT
-  localparam int LIA_ORBIT_LENGTH_SHIFT = 0;
-  localparam int LIA_ORBIT_LENGTH_BITS = BXN_W;
-  localparam int LIA_ORBIT_BXN_OFFSET_SHIFT = 16;
-  localparam int LIA_ORBIT_BXN_OFFSET_BITS = BXN_W;
+  // FAST_CTRL and ORBIT, laid out as in the other blocks
+  localparam int LIA_FAST_CTRL_STROBE_MIN_WIDTH_SHIFT = CFG_FAST_CTRL_MIN_WIDTH_SHIFT;
+  localparam int LIA_FAST_CTRL_STROBE_MIN_WIDTH_BITS = CFG_FAST_CTRL_MIN_WIDTH_BITS;
+  localparam int LIA_FAST_CTRL_STROBE_MAX_WIDTH_SHIFT = CFG_FAST_CTRL_MAX_WIDTH_SHIFT;
+  localparam int LIA_FAST_CTRL_STROBE_MAX_WIDTH_BITS = CFG_FAST_CTRL_MAX_WIDTH_BITS;
+  localparam int LIA_FAST_CTRL_AUTO_RESYNC_SHIFT = CFG_FAST_CTRL_AUTO_RESYNC_SHIFT;
+  localparam int LIA_ORBIT_LENGTH_SHIFT = CFG_ORBIT_LENGTH_SHIFT;
+  localparam int LIA_ORBIT_LENGTH_BITS = CFG_ORBIT_LENGTH_BITS;
+  localparam int LIA_ORBIT_BXN_OFFSET_SHIFT = CFG_ORBIT_BXN_OFFSET_SHIFT;
+  localparam int LIA_ORBIT_BXN_OFFSET_BITS = CFG_ORBIT_BXN_OFFSET_BITS;
 
   // L1A_OFFSET
   localparam int LIA_L1A_OFFSET_SHIFT = 0;

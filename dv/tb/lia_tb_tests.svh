@@ -1160,7 +1160,7 @@ localparam int FORCE_WRITE_REQUEST = 9;
 
 `LIA_TB_FLIP_AGENT(FORCE_SCRATCH, dut.u_cfg.u_regs.u_scratch)
 `LIA_TB_FLIP_AGENT(FORCE_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl)
-`LIA_TB_FLIP_AGENT(FORCE_ORBIT, dut.u_cfg.u_regs.u_orbit)
+`LIA_TB_FLIP_AGENT(FORCE_ORBIT, dut.u_cfg.u_regs.u_fast.u_orbit)
 `LIA_TB_FLIP_AGENT(FORCE_PHASE, dut.u_fast.u_phase)
 `LIA_TB_FLIP_AGENT(FORCE_BXN, dut.u_fast.u_bxn)
 `LIA_TB_FLIP_AGENT(FORCE_L1A_COUNT, dut.u_fast.u_l1a_count)
@@ -1212,10 +1212,11 @@ task automatic test_cfg_tmr_force();
   traffic(12, 25, 0);
   traffic(100, 25, 8);
   traffic(12, 25, 0);
-  `LIA_TB_UPSET(FORCE_ORBIT, 2, dut.u_cfg.u_regs.u_orbit.u_copy_c.copy_r, 24, 3, at)
+  `LIA_TB_UPSET(FORCE_ORBIT, 2, dut.u_cfg.u_regs.u_fast.u_orbit.u_copy_c.copy_r, 24, 3, at)
   u_sb.upset_event(at, 1);
   @(negedge clk);
-  check(dut.u_cfg.u_regs.u_orbit.u_copy_c.copy_r === dut.u_cfg.u_regs.u_orbit.u_copy_a.copy_r,
+  check(dut.u_cfg.u_regs.u_fast.u_orbit.u_copy_c.copy_r ===
+        dut.u_cfg.u_regs.u_fast.u_orbit.u_copy_a.copy_r,
         "ORBIT copy not corrected within a cycle");
   traffic(12, 25, 0);
   traffic(100, 25, 8);

@@ -33,7 +33,7 @@ task automatic upsets_flip(int unit, int target, output int at);
   case (unit)
     0: `LIA_TB_UPSET_ANY(FORCE_SCRATCH, dut.u_cfg.u_regs.u_scratch, 32, copy, bit_index, at)
     1: `LIA_TB_UPSET_ANY(FORCE_TRIG_CTRL, dut.u_cfg.u_regs.u_trig_ctrl, 16, copy, bit_index, at)
-    default: `LIA_TB_UPSET_ANY(FORCE_ORBIT, dut.u_cfg.u_regs.u_orbit, 24, copy, bit_index, at)
+    default: `LIA_TB_UPSET_ANY(FORCE_ORBIT, dut.u_cfg.u_regs.u_fast.u_orbit, 24, copy, bit_index, at)
   endcase
   u_sb.upset_event(at, 1);
   check(at == target, $sformatf("upset in cycle %0d, aimed at %0d", at, target));

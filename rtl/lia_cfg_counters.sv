@@ -33,6 +33,7 @@ module lia_cfg_counters
   localparam int AUTOMASKED = int'(LIA_REG_CNT_AUTOMASKED[OFFSET_W-1:0]);
   localparam int GLITCH = int'(LIA_REG_CNT_GLITCH[OFFSET_W-1:0]);
   localparam int TOO_WIDE = int'(LIA_REG_CNT_TOO_WIDE[OFFSET_W-1:0]);
+  localparam int NUM_EVENTS = AUTOMASKED + 1;
 
   logic pretrig_r;
   logic [1:0] lcts_r;
@@ -43,10 +44,7 @@ module lia_cfg_counters
   logic bx0_error_r;
   logic upset_r;
   logic [INC_W-1:0] automasked_r;
-  // offsets without a counter leave their entries unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_OFFSETS-1:0][INC_W-1:0] inc;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_EVENTS-1:0][INC_W-1:0] inc;
   logic [NUM_STROBES-1:0] glitch_r;
   logic [NUM_STROBES-1:0] too_wide_r;
 
@@ -96,7 +94,7 @@ module lia_cfg_counters
       .o_clear(counter_clear)
   );
 
-  // increments by address offset
+  // block event counters
   always_comb begin
     inc = '0;
     inc[PRETRIG] = INC_W'(pretrig_r);
@@ -108,27 +106,46 @@ module lia_cfg_counters
     inc[BX0_ERROR] = INC_W'(bx0_error_r);
     inc[UPSET] = INC_W'(upset_r);
     inc[AUTOMASKED] = automasked_r;
-    for (int i = 0; i < NUM_STROBES; i++) begin
-      inc[GLITCH+i]   = INC_W'(glitch_r[i]);
-      inc[TOO_WIDE+i] = INC_W'(too_wide_r[i]);
-    end
   end
 
-  for (genvar offset = 0; offset < NUM_OFFSETS; offset++) begin : g_counter
-    if ((offset <= AUTOMASKED) || (offset >= GLITCH && offset < GLITCH + NUM_STROBES)
-        || (offset >= TOO_WIDE && offset < TOO_WIDE + NUM_STROBES)) begin : g_used
-      lia_cfg_counter #(
-          .INC_W(INC_W)
-      ) u_counter (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_clear(counter_clear[offset]),
-          .i_inc  (inc[offset]),
-          .o_count(o_counts[offset])
-      );
-    end else begin : g_unused
-      assign o_counts[offset] = '0;
-    end
+  for (genvar e = 0; e < NUM_EVENTS; e++) begin : g_event
+    lia_cfg_counter #(
+        .INC_W(INC_W)
+    ) u_counter (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(counter_clear[e]),
+        .i_inc  (inc[e]),
+        .o_count(o_counts[e])
+    );
+  end
+
+  for (genvar offset = NUM_EVENTS; offset < GLITCH; offset++) begin : g_gap
+    assign o_counts[offset] = '0;
+  end
+
+  // strobe counters, every strobe counted
+  lia_cfg_strobe_counters #(
+      .COUNTED('1)
+  ) u_strobes (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_glitch_clear(counter_clear[GLITCH+:NUM_STROBES]),
+      .i_too_wide_clear(counter_clear[TOO_WIDE+:NUM_STROBES]),
+      .i_glitch(glitch_r),
+      .i_too_wide(too_wide_r),
+      .o_glitch_counts(o_counts[GLITCH+:NUM_STROBES]),
+      .o_too_wide_counts(o_counts[TOO_WIDE+:NUM_STROBES])
+  );
+
+  for (genvar offset = GLITCH + NUM_STROBES; offset < TOO_WIDE; offset++) begin : g_gap_strobe
+    assign o_counts[offset] = '0;
+  end
+
+  for (
+      genvar offset = TOO_WIDE + NUM_STROBES; offset < NUM_OFFSETS; offset++
+  ) begin : g_gap_too_wide
+    assign o_counts[offset] = '0;
   end
 
 endmodule

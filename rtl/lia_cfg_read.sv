@@ -55,18 +55,17 @@ module lia_cfg_read
     AREA_SPY      = 3'd7
   } area_e;
 
+  // candidate words, the array areas share one
+  localparam int WORD_CONTROL = 0;
+  localparam int WORD_ARRAY = 1;
+  localparam int NUM_WORDS = 2;
+
   area_e area;
-  area_e area_r;
-  logic valid_r;
   logic [31:0] control_word;
   logic [31:0] array_word;
-  logic [31:0] control_word_r;
-  logic [31:0] array_word_r;
-  logic spy_req_r;
+  logic [NUM_WORDS-1:0][31:0] words;
   logic [SLOT_W-1:0] spy_slot_r;
   logic [WORD_W-1:0] spy_word_r;
-  logic out_valid_r;
-  logic [31:0] out_data_r;
   logic [DELAY_WORDS*DELAY_WORD_BITS-1:0] delay_flat;
   logic [5:0] array_index;
   logic [7:0] delay_index;
@@ -209,62 +208,43 @@ module lia_cfg_read
     end
   end
 
-  // stage 1
+  // candidate word of the addressed area
+  always_comb begin
+    words = '0;
+    words[WORD_CONTROL] = control_word;
+    words[WORD_ARRAY] = array_word;
+  end
+
+  lia_cfg_read_stages #(
+      .NUM_WORDS(NUM_WORDS),
+      .LATE(1'b1)
+  ) u_stages (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_req(i_rd_req),
+      .i_hit(area != AREA_NONE),
+      .i_index((area == AREA_CONTROL) ? 1'(WORD_CONTROL) : 1'(WORD_ARRAY)),
+      .i_words(words),
+      .i_late(area == AREA_SPY),
+      .i_late_valid(i_spy_rd_valid),
+      .i_late_data(i_spy_rd_data),
+      .o_late_req(o_spy_rd_req),
+      .o_rd_valid(o_rd_valid),
+      .o_rd_data(o_rd_data)
+  );
+
+  // spy word address of the request
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= 1'b0;
-      area_r <= AREA_NONE;
-      control_word_r <= '0;
-      array_word_r <= '0;
-      spy_req_r <= 1'b0;
       spy_slot_r <= '0;
       spy_word_r <= '0;
-    end else begin
-      valid_r   <= i_rd_req;
-      spy_req_r <= i_rd_req && (area == AREA_SPY);
-      if (i_rd_req) begin
-        area_r <= area;
-        control_word_r <= control_word;
-        array_word_r <= array_word;
-        spy_slot_r <= i_rd_addr[WORD_W+:SLOT_W];
-        spy_word_r <= i_rd_addr[WORD_W-1:0];
-      end
+    end else if (i_rd_req) begin
+      spy_slot_r <= i_rd_addr[WORD_W+:SLOT_W];
+      spy_word_r <= i_rd_addr[WORD_W-1:0];
     end
   end
 
-  // stage 2, spy words come back later
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-      out_data_r  <= '0;
-    end else begin
-      out_valid_r <= 1'b0;
-      if (i_spy_rd_valid) begin
-        out_valid_r <= 1'b1;
-        out_data_r  <= i_spy_rd_data;
-      end else if (valid_r && area_r != AREA_SPY) begin
-        out_valid_r <= 1'b1;
-        if (area_r == AREA_CONTROL) begin
-          out_data_r <= control_word_r;
-        end else begin
-          out_data_r <= array_word_r;
-        end
-      end
-    end
-  end
-
-  assign o_rd_valid = out_valid_r;
-  assign o_rd_data = out_data_r;
-  assign o_spy_rd_req = spy_req_r;
   assign o_spy_rd_slot = spy_slot_r;
   assign o_spy_rd_word = spy_word_r;
-
-`ifndef SYNTHESIS
-  a_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_req |=> !i_rd_req);
-
-  a_area_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(area_r));
-`endif
 
 endmodule

@@ -204,6 +204,7 @@ module lia_clct_cfg_read
     endcase
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
   lia_cfg_read_stages #(
       .NUM_WORDS(NUM_WORDS)
   ) u_stages (
@@ -213,8 +214,13 @@ module lia_clct_cfg_read
       .i_hit(area != AREA_NONE),
       .i_index(word_index),
       .i_words(words),
+      .i_late(1'b0),
+      .i_late_valid(1'b0),
+      .i_late_data('0),
+      .o_late_req(),
       .o_rd_valid(o_rd_valid),
       .o_rd_data(o_rd_data)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -73,6 +73,7 @@ module lia_corr_cfg_read
     words[WORD_COUNTER] = i_counts[i_rd_addr[COUNT_SHIFT-1:0]];
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
   lia_cfg_read_stages #(
       .NUM_WORDS(NUM_WORDS)
   ) u_stages (
@@ -82,8 +83,13 @@ module lia_corr_cfg_read
       .i_hit(control_area || counter_area),
       .i_index(counter_area ? 1'(WORD_COUNTER) : 1'(WORD_CONTROL)),
       .i_words(words),
+      .i_late(1'b0),
+      .i_late_valid(1'b0),
+      .i_late_data('0),
+      .o_late_req(),
       .o_rd_valid(o_rd_valid),
       .o_rd_data(o_rd_data)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -208,11 +208,11 @@ The TAP and the write hold are the common ``lia_cfg_access`` with ``LIA_CLCT_IDC
 detection and counter clears are the common ``lia_cfg_upset`` and ``lia_cfg_clear``. The load enables of
 each copy, FAST_CTRL and ORBIT, the glitch and too-wide counters and the two read stages are the common
 ``lia_cfg_write``, ``lia_cfg_fast_regs``, ``lia_cfg_strobe_counters`` and ``lia_cfg_read_stages``, shared
-with the correlator. A committed write waits in the hold and is applied in phase 7, so the value is in
-effect from the next phase 0. Writes to COMMAND and AUTOMASK become one-cycle pulses in phase 0. The read
-multiplexer has two registered stages. The first selects one word in each area (control registers and CFEB
-settings, patterns, mask words, counters) and the second selects the area, so a read answers two cycles
-after its request.
+with the anode block and the correlator. A committed write waits in the hold and is applied in phase 7,
+so the value is in effect from the next phase 0. Writes to COMMAND and AUTOMASK become one-cycle pulses
+in phase 0. The read multiplexer has two registered stages. The first selects one word in each area
+(control registers and CFEB settings, patterns, mask words, counters) and the second selects the area, so
+a read answers two cycles after its request.
 
 Each RW word of the register bank is one ``lia_tmr_reg`` that stores only its defined fields.
 

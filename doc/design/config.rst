@@ -14,14 +14,21 @@ the unit spends its pipeline registers on timing rather than throughput. The add
    * - ``lia_cfg_access``
      - ``lia_tap`` (pin synchronizers, TCK edge detection in ``i_clk``, the 16-state controller,
        instruction and data shift registers, the address register and the bus requests) and
-       ``lia_cfg_hold`` (holding register for writes), shared with the cathode block
-   * - ``lia_cfg_regs``, ``lia_cfg_upset``, ``lia_cfg_clear``
-     - Triplicated configuration, upset detection with the sticky upset flag, and the counter clears with
-       the delayed clear of CNT_UPSET, the last two shared with the cathode block
-   * - ``lia_cfg_counters``, ``lia_cfg_read``
-     - Saturating counters, two-stage read multiplexer
+       ``lia_cfg_hold`` (holding register for writes)
+   * - ``lia_cfg_regs``, ``lia_cfg_fast_regs``, ``lia_cfg_write``
+     - Triplicated configuration, with FAST_CTRL and ORBIT in ``lia_cfg_fast_regs`` and the load
+       enables of each copy and the upset detection (``lia_cfg_upset``, sticky upset flag) in
+       ``lia_cfg_write``
+   * - ``lia_cfg_counters``, ``lia_cfg_strobe_counters``, ``lia_cfg_clear``
+     - Saturating counters, with the glitch and too-wide counters in ``lia_cfg_strobe_counters`` and the
+       counter clears and the delayed clear of CNT_UPSET in ``lia_cfg_clear``
+   * - ``lia_cfg_read``, ``lia_cfg_read_stages``
+     - Word assembly and the two-stage read multiplexer
    * - ``lia_spy``
      - Raw-hit spy and its 64 by ``NUM_SLICES*24`` RAM
+
+Every unit in the table but ``lia_cfg_regs``, ``lia_cfg_counters``, ``lia_cfg_read`` and ``lia_spy`` is
+common to the three blocks, and the FAST_CTRL and ORBIT fields are laid out in ``lia_cfg_fast_pkg``.
 
 TAP
 ---
@@ -88,15 +95,20 @@ the correction to the flag, so a correction before the cycle of the clear is cle
 keeps the flag set.
 
 The counter event inputs are registered at the boundary of ``lia_cfg_counters``. Every counter adds its
-increment in a 33-bit sum and holds all ones on a carry, and a clear wins over the increment.
+increment in a 33-bit sum and holds all ones on a carry, and a clear wins over the increment. The anode
+block counts glitches and too-wide pulses of all five strobes, so it sets every bit of the ``COUNTED``
+parameter of ``lia_cfg_strobe_counters``.
 
 Reads
 -----
 
-The first read stage decodes the address and selects one word in each area (control registers, phase
-delays, hot mask, injector pattern, automatic mask, counters), the second stage selects the area. Control
-registers are assembled from the voted ``cfg_t``, so a read returns the value in effect. A SPY_DATA read is
-forwarded to ``lia_spy``, and its answer replaces the second stage.
+``lia_cfg_read`` decodes the address and assembles two candidate words, the control register and one word
+of the array areas (phase delays, hot mask, injector pattern, automatic mask, counters). The first stage of
+``lia_cfg_read_stages`` registers both and the second picks one, so a read answers two cycles after its
+request. Control registers are assembled from the voted ``cfg_t`` and FAST_CTRL and ORBIT from the voted
+fast control settings, so a read returns the value in effect. The spy is the late source of the stages
+(parameter ``LATE``). A SPY_DATA read is sent to ``lia_spy`` one cycle after the request, the second stage
+gives no answer for it, and the spy word is registered into the read data when it arrives.
 
 Spy
 ---

@@ -310,7 +310,7 @@ the two sticky flags and the flush detection are its own. The addresses and fiel
      - Control word assembly and the common two-stage ``lia_cfg_read_stages``
 
 ``lia_cfg_fast_pkg`` holds the layout of FAST_CTRL and ORBIT, which is the same in every block, and the
-functions that assemble their read words. The cathode block uses the same four common units.
+functions that assemble their read words. The anode and cathode blocks use the same four common units.
 
 Writes and commands
 ~~~~~~~~~~~~~~~~~~~

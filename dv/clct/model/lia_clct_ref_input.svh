@@ -136,3 +136,8 @@
   function bit [MAX_LINES-1:0] automask_bits();
     return automask | automask_next;
   endfunction
+
+  // first aligned BX of the next half-window of automatic detection
+  function longint next_half_window();
+    return half_window_end;
+  endfunction

@@ -156,6 +156,7 @@ lia_clct_tb_frontend front;
 
   `include "tests_clct.svh"
   `include "tests_clct_upsets.svh"
+  `include "tests_clct_hardening.svh"
   `include "tests_clct_counter_boundary.svh"
   `include "lia_clct_tb_cover.svh"
 

@@ -1599,6 +1599,8 @@ task automatic run_test(string name);
       if (handled) return;
       clct_counter_boundary_test(name, handled);
       if (handled) return;
+      clct_hardening_test(name, handled);
+      if (handled) return;
       $display("TEST %s FAILED: unknown test", name);
       $fatal(1, "unknown test");
     end

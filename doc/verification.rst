@@ -604,6 +604,35 @@ the write.
    * - ``clct_tmr_write_request``
      - As ``cfg_tmr_write_request``, with CNT_PRETRIG cleared before each idle flip and read against the
        model after it.
+   * - ``clct_fast_strobe_upsets``
+     - BC resets that move the BX counter, each followed by BX0s at the right count one and two orbits
+       later, under traffic with noise. One copy of a filter state is inverted in one bit while a BX0
+       or BC reset is filtered and at random cycles (BX0, BC reset and L1A filters), one copy of an
+       accepted strobe is set where there is none and cleared in the cycle of an acceptance, and one
+       copy of the strobes seen is inverted. Each copy agrees again one edge later. Every CLCT, STATUS
+       and every counter equal the model's, no BX0 error is counted, and all fast control copies agree
+       at the end.
+   * - ``clct_fast_bx0_flag_upset``
+     - One copy of the BX0 error flag set while the flag is clear and cleared while it is set, under
+       traffic. STATUS reads the voted flag, a BX0 at a wrong count sets it and counts one error, and
+       resync clears it, all against the model.
+   * - ``clct_upset_flag_copy``
+     - As ``clct_fast_bx0_flag_upset`` for the configuration upset flag, around one real upset of a
+       SCRATCH copy and a clear through COMMAND. CNT_UPSET counts the real upset alone.
+   * - ``clct_tap_state_upset``
+     - After a WRITE_INC of one or two PATTERN or HOT_MASK words the TAP rests in Run-Test/Idle, and
+       one copy of its state is moved to Exit1-DR. The words read back as written and the register at
+       the next address is unchanged. One copy of the TAP state, instruction, shift count or address
+       is also inverted in one bit every 6 to 120 cycles during and between accesses, and every access
+       agrees with the model.
+   * - ``clct_automask_upset``
+     - Window 64 and hot threshold 5 or 9, with tracks kept off the quiet lines. In six half-windows a
+       quiet line's count is deposited at the threshold less one in the capture of its only start bit,
+       a single bit away from zero, and another quiet line's low-seen bit is cleared in the capture of
+       the last BX, in which that line is high. Some rounds make both deposits a few cycles earlier, and
+       every round inverts one copy of the half-window register. No quiet line is masked. A hot and a
+       stuck line are then in the AUTOMASK word read about six BX after the window from their onset,
+       and AUTOMASK and CNT_AUTOMASKED equal the model's.
    * - ``clct_counter_clear_boundary``
      - As ``cfg_counter_clear_boundary`` with a straight six-layer track pre-triggered in aligned BX
        ``j`` and clears of CNT_PRETRIG and CNT_CLCT in BX ``j - 3`` to ``j + 11``. The pre-trigger is

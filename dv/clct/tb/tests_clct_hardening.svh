@@ -580,16 +580,16 @@ endtask
 task automatic harden_calibrate_capture();
   longint start = current_bx() + 6;
   longint aligned = aligned_bx(start, 0);
-  logic [5:0] before;
+  logic [5:0] previous;
   void'(front.triad_on_line(HARDEN_TIMING_LINE, start, 1'b0, 1'b0));
   harden_wait_cycle(8 * start - 8);
-  before = dut.u_input.u_automask.count_r[HARDEN_TIMING_LINE];
-  while (cycle < 8 * aligned + 160 && dut.u_input.u_automask.count_r[HARDEN_TIMING_LINE] === before)
+  previous = dut.u_input.u_automask.count_r[HARDEN_TIMING_LINE];
+  while (cycle < 8 * aligned + 160 && dut.u_input.u_automask.count_r[HARDEN_TIMING_LINE] === previous)
     @(negedge clk);
-  check(dut.u_input.u_automask.count_r[HARDEN_TIMING_LINE] === before + 6'd1, $sformatf(
+  check(dut.u_input.u_automask.count_r[HARDEN_TIMING_LINE] === previous + 6'd1, $sformatf(
         "start count of line %0d went from %0d to %0d after one triad",
         HARDEN_TIMING_LINE,
-        before,
+        previous,
         dut.u_input.u_automask.count_r[HARDEN_TIMING_LINE]
         ));
   harden_capture = cycle - 8 * int'(aligned);
@@ -601,7 +601,7 @@ task automatic test_clct_automask_upset();
   localparam int WINDOW = 64;
   localparam int HALF = WINDOW / 2;
   localparam int ROUNDS = HARDEN_QUIET_LINES;
-  int threshold = $urandom_range(1, 0) ? 5 : 3;
+  int threshold = $urandom_range(1, 0) ? 9 : 5;
   int hot_line = NUM_LINES - 3;
   int stuck_line = NUM_LINES - 12;
   int word = (NUM_LINES - 1) / 32;
@@ -690,8 +690,9 @@ task automatic test_clct_automask_upset();
                 ));
       end
       wait_bx(8);
-      for (int c = 0; c < CFEB_DISTRIPS * HARDEN_QUIET_LINES; c++)
-        check(!sb.model.automask_bits()[c], $sformatf("model masks quiet line %0d", c));
+      for (int layer = 0; layer < HARDEN_QUIET_LINES; layer++)
+        for (int c = CFEB_DISTRIPS * layer; c <= CFEB_DISTRIPS * layer + HARDEN_TIMING_LINE; c++)
+          check(!sb.model.automask_bits()[c], $sformatf("model masks quiet line %0d", c));
 
       // a hot and a stuck line, with the mask word read once the window has passed
       u_jtag.scan_ir(TAP_IR_ADDRESS, captured);

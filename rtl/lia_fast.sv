@@ -100,21 +100,33 @@ module lia_fast
   assign date_now = (phase == DATE_PHASE) && dating;
 
   // strobe filters
-  logic [NUM_STROBES-1:0] strobe_sync;
+  logic [2:0][NUM_STROBES-1:0] strobe_sync;
+  logic [NUM_STROBES-1:0][2:0] strobe_samples;
   logic [NUM_STROBES-1:0] accept;
+  logic [NUM_STROBES-1:0][2:0] accept_votes;
   logic [NUM_STROBES-1:0] glitch;
   logic [NUM_STROBES-1:0] too_wide;
   logic [3:0] min_width;
   logic [3:0] max_width;
 
-  lia_sync #(
-      .WIDTH(NUM_STROBES)
-  ) u_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_async({i_test_pulse, i_resync, i_l1a, i_bc_reset, i_bx0}),
-      .o_sync (strobe_sync)
-  );
+  // One synchronizer per filter copy, kept as separate instances so that synthesis cannot join
+  // their flops. A single synchronizer could drop a strobe: an upset there makes a one-sample dip,
+  // which a minimum width of 3 or more turns into a glitch.
+  for (genvar k = 0; k < 3; k++) begin : g_sync_copy
+    (* keep_hierarchy = "yes" *)
+    lia_sync #(
+        .WIDTH(NUM_STROBES)
+    ) u_sync (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_async({i_test_pulse, i_resync, i_l1a, i_bc_reset, i_bx0}),
+        .o_sync (strobe_sync[k])
+    );
+
+    for (genvar s = 0; s < NUM_STROBES; s++) begin : g_sample
+      assign strobe_samples[s][k] = strobe_sync[k][s];
+    end
+  end
 
   always_comb begin
     min_width = i_cfg.strobe_min_width;
@@ -130,32 +142,50 @@ module lia_fast
     lia_fast_strobe u_strobe (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
-        .i_sample(strobe_sync[s]),
+        .i_sample(strobe_samples[s]),
         .i_min_width(min_width),
         .i_max_width(max_width),
         .o_accept(accept[s]),
+        .o_accept_votes(accept_votes[s]),
         .o_glitch(glitch[s]),
         .o_too_wide(too_wide[s])
     );
   end
 
   // dating: acceptances of bx m arrive in cycles 8m+3 .. 8m+10
-  logic [NUM_STROBES-1:0] seen_r;
+  // Copy k of the dating register takes copy k of each filter's accepted strobe and feeds copy k
+  // of the counters, so that one upset in the strobe path reaches one copy of the counters at most.
   logic [NUM_STROBES-1:0] seen;
+  logic [2:0][NUM_STROBES-1:0] seen_vote;
+  logic [2:0][NUM_STROBES-1:0] seen_d;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seen_r <= '0;
-    end else begin
-      seen_r <= ((phase == DATE_PHASE) ? '0 : seen_r) | accept;
+  for (genvar k = 0; k < 3; k++) begin : g_seen_copy
+    logic [NUM_STROBES-1:0] accept_copy;
+
+    for (genvar s = 0; s < NUM_STROBES; s++) begin : g_accept
+      assign accept_copy[s] = accept_votes[s][k];
     end
+
+    assign seen_d[k] = (dating_load[k] ? '0 : seen_vote[k]) | accept_copy;
   end
 
-  assign seen = seen_r;
+  lia_tmr_reg #(
+      .WIDTH(NUM_STROBES),
+      .RESET_VALUE('0)
+  ) u_seen (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load('1),
+      .i_d(seen_d),
+      .o_q(seen),
+      .o_vote(seen_vote),
+      .o_mismatch()
+  );
 
   // bx m, evaluated in phase 3 of bx m+1
-  // The record takes these values from the output votes, and each copy of the counters takes them
-  // from its own vote, so that a transient in this logic reaches one copy at most.
+  // The record takes these values from the output votes, and each copy of the counters and the
+  // error flag takes them from its own vote, so that a transient in this logic reaches one copy at
+  // most.
   typedef struct packed {
     logic [BXN_W-1:0]     bxn;
     logic [L1A_NUM_W-1:0] l1a_count;
@@ -235,8 +265,10 @@ module lia_fast
   logic bx0_mismatch;
   logic [BXN_W-1:0] bxn_now;
   logic [L1A_NUM_W-1:0] l1a_number;
-  logic bx0_error_flag_r;
+  logic bx0_error_flag;
   logic bx0_error_flag_nxt;
+  logic [2:0] bx0_error_flag_vote;
+  logic [2:0] bx0_error_flag_d;
 
   assign bx0 = seen[STROBE_BX0];
   assign bc_reset = seen[STROBE_BC_RESET];
@@ -247,19 +279,18 @@ module lia_fast
   assign bx0_mismatch = bx_voted_next.bx0_mismatch;
   assign bxn_now = bx_voted_next.bxn;
   assign l1a_number = resync ? i_cfg.l1a_offset : l1a_count;
-  assign bx0_error_flag_nxt = (bx0_error_flag_r && !resync) || bx0_mismatch;
+  assign bx0_error_flag_nxt = (bx0_error_flag && !resync) || bx0_mismatch;
 
   // triplicated counters, loaded once per bx
   for (genvar k = 0; k < 3; k++) begin : g_bx_copy
-    // the mismatch flag is taken from the output votes above
-    /* verilator lint_off UNUSEDSIGNAL */
     bx_next_t copy_next;
-    /* verilator lint_on UNUSEDSIGNAL */
 
-    assign copy_next = bx_next(bxn_vote[k], l1a_count_vote[k], cand_vote[k], seen, i_cfg);
+    assign copy_next = bx_next(bxn_vote[k], l1a_count_vote[k], cand_vote[k], seen_vote[k], i_cfg);
     assign bxn_d[k] = copy_next.bxn;
     assign l1a_count_d[k] = copy_next.l1a_count;
     assign cand_d[k] = copy_next.cand;
+    assign bx0_error_flag_d[k] = (bx0_error_flag_vote[k] && !seen_vote[k][STROBE_RESYNC])
+        || copy_next.bx0_mismatch;
   end
 
   lia_tmr_reg #(
@@ -301,6 +332,20 @@ module lia_fast
       .o_mismatch()
   );
 
+  // sticky, cleared by resync
+  lia_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_bx0_error_flag (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(date_now_copies),
+      .i_d(bx0_error_flag_d),
+      .o_q(bx0_error_flag),
+      .o_vote(bx0_error_flag_vote),
+      .o_mismatch()
+  );
+
   // record of bx m, out from phase 4 of bx m+1
   bx_rec_t bx_rec_r;
   bx_rec_t bx_rec_nxt;
@@ -322,13 +367,11 @@ module lia_fast
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bx_rec_r <= '0;
-      bx0_error_flag_r <= 1'b0;
       bx0_error_r <= 1'b0;
     end else begin
       bx0_error_r <= date_now && bx0_mismatch;
       if (date_now) begin
         bx_rec_r <= bx_rec_nxt;
-        bx0_error_flag_r <= bx0_error_flag_nxt;
       end
     end
   end

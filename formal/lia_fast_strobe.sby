@@ -5,9 +5,11 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL lia_fast_strobe.sv lia_fast_strobe_check.sv --top lia_fast_strobe_check
+read_slang -DFORMAL lia_tmr_copy.sv lia_tmr_reg.sv lia_fast_strobe.sv lia_fast_strobe_check.sv --top lia_fast_strobe_check
 prep -top lia_fast_strobe_check
 
 [files]
+../rtl/lia_tmr_copy.sv
+../rtl/lia_tmr_reg.sv
 ../rtl/lia_fast_strobe.sv
 lia_fast_strobe_check.sv

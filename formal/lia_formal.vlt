@@ -1,4 +1,4 @@
 `verilator_config
 
-// the triplication harness forces one copy between clock edges to model an upset
+// the triplication and strobe filter harnesses force one copy between clock edges to model an upset
 lint_off -rule MULTIDRIVEN -file "*/rtl/lia_tmr_copy.sv" -match "*copy_r*"

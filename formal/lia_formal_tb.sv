@@ -9,6 +9,8 @@ module lia_formal_tb;
   // traffic seen, so that a quiet harness fails
   int           upsets;
   int           strobes;
+  int           strobe_upsets;
+  int           odd_samples;
   int           words;
   int           lost;
   int           writes;
@@ -64,6 +66,8 @@ module lia_formal_tb;
   // random stimulus, with a reset now and then
   initial begin
     strobes = 0;
+    strobe_upsets = 0;
+    odd_samples = 0;
     words = 0;
     lost = 0;
     writes = 0;
@@ -80,6 +84,8 @@ module lia_formal_tb;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       strobes += int'(u_fast_strobe.accept);
+      strobe_upsets += int'(u_fast_strobe.upset_r);
+      odd_samples += int'(rst_n && u_fast_strobe.odd != '0);
       words += int'(u_readout_link.handshake);
       lost += int'(u_derand_queue.events.lost);
       writes += int'(u_tap.update_dr && u_tap.dr_count_r >= 6'd16);
@@ -94,6 +100,8 @@ module lia_formal_tb;
     $display("formal harnesses: %0d random cycles, %0d upsets, %0d strobes, %0d words", CYCLES,
              upsets, strobes, words);
     $display("formal harnesses: %0d lost l1a, %0d tap data register updates", lost, writes);
+    $display("strobe filter: %0d upsets of one copy, %0d samples of one differing synchronizer",
+             strobe_upsets, odd_samples);
     $display("small queue: %0d cycles full, %0d lost l1a, drained %0d times after a loss",
              small_full, small_lost, small_drained);
     $display("cathode: %0d triad hits, %0d holds, %0d validations, %0d skipped entries",
@@ -101,7 +109,8 @@ module lia_formal_tb;
     $display("cathode input releases: %0d after reset, %0d delay, %0d enable, %0d phase",
              input_releases[0], input_releases[1], input_releases[2], input_releases[3]);
     $display("cathode input: %0d hits, %0d triads of a disabled cfeb", input_hits, input_disabled);
-    quiet = upsets == 0 || strobes == 0 || words == 0 || lost == 0 || writes == 0
+    quiet = upsets == 0 || strobes == 0 || strobe_upsets == 0 || odd_samples == 0 || words == 0
+        || lost == 0 || writes == 0
         || small_full == 0 || small_lost == 0 || small_drained == 0 || triad_hits == 0
         || triad_holds == 0 || validations == 0 || skips == 0 || input_releases[0] == 0
         || input_releases[1] == 0 || input_releases[2] == 0 || input_releases[3] == 0

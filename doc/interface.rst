@@ -286,6 +286,18 @@ consecutive samples is too wide. It is counted once and has still acted once. No
 samples on consecutive BX act twice. With a minimum width of three or less two strobes of one kind can
 be accepted in one BX. They act once, as a single strobe of that BX, and each is counted as accepted.
 
+The synchronizer and the filter of each strobe are held three times. Each copy of the filter takes the
+samples of its own synchronizer and steps from the majority of the three copies, so a transition reaches
+the filter once two of the three synchronizers have it. Without an upset the synchronizers agree and the
+filter acts as described above. The accepted strobes and the register that collects them for the BX they
+are dated to are held three times as well, and each copy of the BX counter, the L1A counter, the
+automatic resync candidate and the BX0 error flag is loaded from its own copy of that register. An upset
+of one copy of a filter, of an accepted strobe or of that register is corrected in the next cycle, and a
+sample of one synchronizer that differs from the other two is outvoted. Neither loses a strobe or makes
+one act twice. The record of a BX, which carries its BXN, L1A number, strobes and BX0 error flag to the
+trigger and readout paths and to the status register, is held once, and so is the pulse that counts a
+BX0 error in CNT_BX0_ERROR. An upset there spoils the record of that one BX or adds or loses one count.
+
 .. list-table:: Strobe actions
    :header-rows: 1
    :widths: 20 80

@@ -26,11 +26,29 @@ minimum width returns the filter to the low state. A high run that passes the ma
 flagged once per accepted pulse. The accept, glitch and too-wide pulses are registered and go to
 ``o_events`` in cycle a+3.
 
+Each pin has three synchronizers (``g_sync_copy[k].u_sync``), and each filter holds three copies of
+its state (``u_state``: level, both run lengths and the too-wide mark), of its accept pulse
+(``u_accept``) and of its glitch and too-wide pulses (``u_events``), all triplicated registers. Copy
+k steps from its own vote of the state and the sample of synchronizer k. Two agreeing copies therefore
+outvote the third, and the three together act as one filter fed by the majority of the three samples.
+A copy that differs, from an upset or from a sample of its own, takes the majority's next state in the
+next cycle. The synchronizer instances carry ``keep_hierarchy``, because synthesis would otherwise
+join the three equal flops of each pin into one, whose upset would then reach every copy. A single
+synchronizer would not be enough: an upset there is a one-sample dip in a strobe, which a minimum width
+of 3 or more turns into a glitch and a lost strobe.
+
+The widths are clamped once from the voted settings and go to all three copies, as the other
+settings go to all copies of the counters.
+
 Pipeline
 --------
 
-Acceptances of BX m arrive in cycles 8m+3 to 8m+10 and are ORed into one bit per strobe. Phase 3
-of BX m+1 evaluates BX m and the record is published at phase 4.
+Acceptances of BX m arrive in cycles 8m+3 to 8m+10 and are ORed into one bit per strobe of the
+dating register ``u_seen``, which is cleared at phase 3. Phase 3 of BX m+1 evaluates BX m and the
+record is published at phase 4. The dating register is triplicated. Copy k takes copy k's vote of each
+filter's accept pulse and its own vote of the register, and clears at its own vote of the phase, so an
+upset of one copy of an accept pulse or of the dating register reaches one copy of the counters at
+most and is gone in the next cycle.
 
 ======  =====  ==================================================================
 cycle   phase  step
@@ -41,12 +59,16 @@ cycle   phase  step
 8m+12   4      ``o_bx_rec`` of BX m and the ``bx0_error`` pulse
 ======  =====  ==================================================================
 
-The wrapped increment of the BX counter, its comparison with the BXN offset, the two L1A
-increments and the candidate age tests are computed in phase 3 once for each copy from that copy's own
-vote, and once from the output votes for the BX record, so a transient in this logic reaches one copy
-of a triplicated counter at most. The accepted strobes and the settings are single copies. The phase 3 of BX 0 evaluates
-no BX and is skipped by a triplicated start flag. The BX counter resets to 4095, whose wrapped
-increment is 0 for every orbit length.
+The wrapped increment of the BX counter, its comparison with the BXN offset, the two L1A increments
+and the candidate age tests are computed in phase 3 once for each copy from that copy's own vote,
+and once from the output votes for the BX record, so a transient in this logic reaches one copy of a
+triplicated counter at most. Copy k reads its own vote of the dating register, and the record reads
+the output vote. The votes of the dating register enter this logic after the increment and the
+comparisons, so they do not lengthen the phase 3 path. The settings are single copies. The sticky
+BX0 error flag (``u_bx0_error_flag``) is loaded in the same way as the counters. The record itself
+and the ``bx0_error`` pulse are held once, so an upset there spoils the record of one BX or one
+count of CNT_BX0_ERROR. The phase 3 of BX 0 evaluates no BX and is skipped by a triplicated start
+flag. The BX counter resets to 4095, whose wrapped increment is 0 for every orbit length.
 
 Evaluation of BX m
 ------------------
@@ -78,7 +100,10 @@ BX counter              12     yes
 L1A counter             24     yes
 resync candidate        13     yes
 start flag              1      yes
-strobe filters, dating  5x14   no
-BX record, error flag   53     no
+synchronizers           5x2    yes
+strobe filters          5x13   yes
+dating                  5      yes
+BX0 error flag          1      yes
+BX record, error pulse  53     no
 BX strobe               1      no
 ======================  =====  ===========

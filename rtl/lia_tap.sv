@@ -44,6 +44,52 @@ module lia_tap
   localparam int COUNT_MAX = TAP_DATA_LENGTH + 1;
   localparam int COUNT_W = $clog2(COUNT_MAX + 1);
 
+  // controller, per IEEE 1149.1
+  function automatic tap_state_e next_state(tap_state_e current, logic tms_bit);
+    case (current)
+      TEST_LOGIC_RESET: return tms_bit ? TEST_LOGIC_RESET : RUN_TEST_IDLE;
+      RUN_TEST_IDLE:    return tms_bit ? SELECT_DR_SCAN : RUN_TEST_IDLE;
+      SELECT_DR_SCAN:   return tms_bit ? SELECT_IR_SCAN : CAPTURE_DR;
+      CAPTURE_DR:       return tms_bit ? EXIT1_DR : SHIFT_DR;
+      SHIFT_DR:         return tms_bit ? EXIT1_DR : SHIFT_DR;
+      EXIT1_DR:         return tms_bit ? UPDATE_DR : PAUSE_DR;
+      PAUSE_DR:         return tms_bit ? EXIT2_DR : PAUSE_DR;
+      EXIT2_DR:         return tms_bit ? UPDATE_DR : SHIFT_DR;
+      UPDATE_DR:        return tms_bit ? SELECT_DR_SCAN : RUN_TEST_IDLE;
+      SELECT_IR_SCAN:   return tms_bit ? TEST_LOGIC_RESET : CAPTURE_IR;
+      CAPTURE_IR:       return tms_bit ? EXIT1_IR : SHIFT_IR;
+      SHIFT_IR:         return tms_bit ? EXIT1_IR : SHIFT_IR;
+      EXIT1_IR:         return tms_bit ? UPDATE_IR : PAUSE_IR;
+      PAUSE_IR:         return tms_bit ? EXIT2_IR : PAUSE_IR;
+      EXIT2_IR:         return tms_bit ? UPDATE_IR : SHIFT_IR;
+      UPDATE_IR:        return tms_bit ? SELECT_DR_SCAN : RUN_TEST_IDLE;
+      default:          return TEST_LOGIC_RESET;
+    endcase
+  endfunction
+
+  // instruction decode, every unknown code is bypass
+  function automatic logic is_write(logic [TAP_IR_LENGTH-1:0] code);
+    return (code == TAP_IR_WRITE) || (code == TAP_IR_WRITE_INC);
+  endfunction
+
+  function automatic logic is_read(logic [TAP_IR_LENGTH-1:0] code);
+    return (code == TAP_IR_READ) || (code == TAP_IR_READ_INC);
+  endfunction
+
+  function automatic logic is_increment(logic [TAP_IR_LENGTH-1:0] code);
+    return (code == TAP_IR_WRITE_INC) || (code == TAP_IR_READ_INC);
+  endfunction
+
+  function automatic int data_length(logic [TAP_IR_LENGTH-1:0] code);
+    if (code == TAP_IR_IDCODE || is_write(code) || is_read(code)) begin
+      return TAP_DATA_LENGTH;
+    end else if (code == TAP_IR_ADDRESS) begin
+      return TAP_ADDRESS_LENGTH;
+    end else begin
+      return 1;
+    end
+  endfunction
+
   logic tck;
   logic tms;
   logic tdi;
@@ -52,21 +98,21 @@ module lia_tap
   logic rise;
   logic fall;
 
-  tap_state_e state_r;
+  logic [3:0] state_bits;
+  tap_state_e state;
   tap_state_e state_nxt;
-  logic [TAP_IR_LENGTH-1:0] ir_r;
+  logic [TAP_IR_LENGTH-1:0] ir;
   logic [TAP_IR_LENGTH-1:0] ir_shift_r;
   logic [TAP_DATA_LENGTH-1:0] dr_shift_r;
   logic [TAP_DATA_LENGTH-1:0] dr_shift_nxt;
-  logic [COUNT_W-1:0] shift_count_r;
-  logic [15:0] address_r;
+  logic [COUNT_W-1:0] shift_count;
+  logic [15:0] address;
   logic [31:0] rd_data_r;
   logic rd_wait_r;
   logic tdo_r;
   logic tdo_en_r;
   logic wr_req;
   logic [2:0] wr_req_copies;
-  logic wr_req_nxt;
   logic [15:0] wr_addr_r;
   logic [31:0] wr_data_r;
   logic rd_req_r;
@@ -75,11 +121,23 @@ module lia_tap
   logic sel_address;
   logic sel_write;
   logic sel_read;
-  logic sel_increment;
-  int dr_length;
-  logic dr_commit;
   logic dr_update;
-  logic ir_commit;
+
+  // each copy's own view, taken from its own vote
+  logic [2:0] tck_copies;
+  logic [2:0][3:0] state_copies;
+  logic [2:0] state_load;
+  logic [2:0][3:0] state_nxt_copies;
+  logic [2:0][TAP_IR_LENGTH-1:0] ir_copies;
+  logic [2:0] ir_load;
+  logic [2:0][TAP_IR_LENGTH-1:0] ir_nxt_copies;
+  logic [2:0][COUNT_W-1:0] count_copies;
+  logic [2:0] count_load;
+  logic [2:0][COUNT_W-1:0] count_nxt_copies;
+  logic [2:0][15:0] address_copies;
+  logic [2:0] address_load;
+  logic [2:0][15:0] address_nxt_copies;
+  logic [2:0] wr_req_nxt_copies;
 
   // pins
   lia_sync #(
@@ -91,68 +149,155 @@ module lia_tap
       .o_sync ({trst_n, tdi, tms, tck})
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tck_r <= 1'b0;
-    end else begin
-      tck_r <= tck;
+  // The state that persists between accesses and decides whether and where a write commits is
+  // triplicated, with the tck edge detector. Each copy steps on its own edges and from its own
+  // votes, so one upset or transient reaches one copy and is outvoted and rewritten next cycle.
+  /* verilator lint_off PINCONNECTEMPTY */
+  lia_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_tck (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load('1),
+      .i_d({3{tck}}),
+      .o_q(tck_r),
+      .o_vote(tck_copies),
+      .o_mismatch()
+  );
+
+  lia_tmr_reg #(
+      .WIDTH(4),
+      .RESET_VALUE(TEST_LOGIC_RESET)
+  ) u_state (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(state_load),
+      .i_d(state_nxt_copies),
+      .o_q(state_bits),
+      .o_vote(state_copies),
+      .o_mismatch()
+  );
+
+  lia_tmr_reg #(
+      .WIDTH(TAP_IR_LENGTH),
+      .RESET_VALUE(TAP_IR_IDCODE)
+  ) u_ir (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(ir_load),
+      .i_d(ir_nxt_copies),
+      .o_q(ir),
+      .o_vote(ir_copies),
+      .o_mismatch()
+  );
+
+  lia_tmr_reg #(
+      .WIDTH(COUNT_W),
+      .RESET_VALUE('0)
+  ) u_shift_count (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(count_load),
+      .i_d(count_nxt_copies),
+      .o_q(shift_count),
+      .o_vote(count_copies),
+      .o_mismatch()
+  );
+
+  lia_tmr_reg #(
+      .WIDTH(16),
+      .RESET_VALUE('0)
+  ) u_address (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(address_load),
+      .i_d(address_nxt_copies),
+      .o_q(address),
+      .o_vote(address_copies),
+      .o_mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  for (genvar k = 0; k < 3; k++) begin : g_copy
+    tap_state_e own_state;
+    logic [TAP_IR_LENGTH-1:0] own_ir;
+    logic [COUNT_W-1:0] own_count;
+    logic [15:0] own_address;
+    logic own_rise;
+    logic own_fall;
+    logic own_write;
+    logic own_read;
+    logic own_increment;
+    logic ir_commit;
+    logic dr_commit;
+    logic capture;
+    logic shift;
+    logic ir_reset;
+    logic ir_update;
+    logic dr_update_own;
+
+    assign own_state = tap_state_e'(state_copies[k]);
+    assign own_ir = ir_copies[k];
+    assign own_count = count_copies[k];
+    assign own_address = address_copies[k];
+    assign own_write = is_write(own_ir);
+    assign own_read = is_read(own_ir);
+    assign own_increment = is_increment(own_ir);
+
+    // edges
+    assign own_rise = tck && !tck_copies[k] && trst_n;
+    assign own_fall = !tck && tck_copies[k] && trst_n;
+
+    // controller
+    assign state_load[k] = !trst_n || own_rise;
+    assign state_nxt_copies[k] = trst_n ? next_state(own_state, tms) : TEST_LOGIC_RESET;
+
+    // count since capture
+    assign capture = (own_state == CAPTURE_IR) || (own_state == CAPTURE_DR);
+    assign shift = (own_state == SHIFT_IR || own_state == SHIFT_DR) && int'(own_count) < COUNT_MAX;
+    assign count_load[k] = !trst_n || (own_rise && (capture || shift));
+    assign count_nxt_copies[k] = (!trst_n || capture) ? '0 : own_count + COUNT_W'(1'b1);
+
+    // instruction, updated on the falling edge in update-ir
+    assign ir_commit = int'(own_count) >= TAP_IR_LENGTH;
+    assign ir_update = own_fall && (own_state == UPDATE_IR) && ir_commit;
+    assign ir_reset = !trst_n || (own_state == TEST_LOGIC_RESET);
+    assign ir_load[k] = ir_reset || ir_update;
+    assign ir_nxt_copies[k] = ir_reset ? TAP_IR_IDCODE : ir_shift_r;
+
+    // address, and this copy's write request
+    assign dr_commit = int'(own_count) >= data_length(own_ir);
+    assign dr_update_own = own_fall && (own_state == UPDATE_DR) && dr_commit;
+    assign wr_req_nxt_copies[k] = dr_update_own && own_write;
+
+    always_comb begin
+      address_load[k] = 1'b0;
+      address_nxt_copies[k] = own_address + 16'd1;
+      if (own_rise && own_state == CAPTURE_DR && own_read && own_increment) begin
+        address_load[k] = 1'b1;
+      end
+      if (dr_update_own && own_write && own_increment) begin
+        address_load[k] = 1'b1;
+      end
+      if (dr_update_own && own_ir == TAP_IR_ADDRESS) begin
+        address_load[k] = 1'b1;
+        address_nxt_copies[k] = dr_shift_r[TAP_ADDRESS_LENGTH-1:0];
+      end
     end
   end
 
+  // voted view for the single logic
+  assign state = tap_state_e'(state_bits);
   assign rise = tck && !tck_r && trst_n;
   assign fall = !tck && tck_r && trst_n;
+  assign state_nxt = next_state(state, tms);
 
-  // controller
-  always_comb begin
-    case (state_r)
-      TEST_LOGIC_RESET: state_nxt = tms ? TEST_LOGIC_RESET : RUN_TEST_IDLE;
-      RUN_TEST_IDLE:    state_nxt = tms ? SELECT_DR_SCAN : RUN_TEST_IDLE;
-      SELECT_DR_SCAN:   state_nxt = tms ? SELECT_IR_SCAN : CAPTURE_DR;
-      CAPTURE_DR:       state_nxt = tms ? EXIT1_DR : SHIFT_DR;
-      SHIFT_DR:         state_nxt = tms ? EXIT1_DR : SHIFT_DR;
-      EXIT1_DR:         state_nxt = tms ? UPDATE_DR : PAUSE_DR;
-      PAUSE_DR:         state_nxt = tms ? EXIT2_DR : PAUSE_DR;
-      EXIT2_DR:         state_nxt = tms ? UPDATE_DR : SHIFT_DR;
-      UPDATE_DR:        state_nxt = tms ? SELECT_DR_SCAN : RUN_TEST_IDLE;
-      SELECT_IR_SCAN:   state_nxt = tms ? TEST_LOGIC_RESET : CAPTURE_IR;
-      CAPTURE_IR:       state_nxt = tms ? EXIT1_IR : SHIFT_IR;
-      SHIFT_IR:         state_nxt = tms ? EXIT1_IR : SHIFT_IR;
-      EXIT1_IR:         state_nxt = tms ? UPDATE_IR : PAUSE_IR;
-      PAUSE_IR:         state_nxt = tms ? EXIT2_IR : PAUSE_IR;
-      EXIT2_IR:         state_nxt = tms ? UPDATE_IR : SHIFT_IR;
-      UPDATE_IR:        state_nxt = tms ? SELECT_DR_SCAN : RUN_TEST_IDLE;
-      default:          state_nxt = TEST_LOGIC_RESET;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !trst_n) begin
-      state_r <= TEST_LOGIC_RESET;
-    end else if (rise) begin
-      state_r <= state_nxt;
-    end
-  end
-
-  // instruction decode, every unknown code is bypass
-  assign sel_idcode = (ir_r == TAP_IR_IDCODE);
-  assign sel_address = (ir_r == TAP_IR_ADDRESS);
-  assign sel_write = (ir_r == TAP_IR_WRITE) || (ir_r == TAP_IR_WRITE_INC);
-  assign sel_read = (ir_r == TAP_IR_READ) || (ir_r == TAP_IR_READ_INC);
-  assign sel_increment = (ir_r == TAP_IR_WRITE_INC) || (ir_r == TAP_IR_READ_INC);
-
-  always_comb begin
-    if (sel_idcode || sel_write || sel_read) begin
-      dr_length = TAP_DATA_LENGTH;
-    end else if (sel_address) begin
-      dr_length = TAP_ADDRESS_LENGTH;
-    end else begin
-      dr_length = 1;
-    end
-  end
-
-  assign dr_commit = (int'(shift_count_r) >= dr_length);
-  assign ir_commit = (int'(shift_count_r) >= TAP_IR_LENGTH);
-  assign dr_update = fall && (state_r == UPDATE_DR) && dr_commit;
+  assign sel_idcode = (ir == TAP_IR_IDCODE);
+  assign sel_address = (ir == TAP_IR_ADDRESS);
+  assign sel_write = is_write(ir);
+  assign sel_read = is_read(ir);
+  assign dr_update = fall && (state == UPDATE_DR) && (int'(shift_count) >= data_length(ir));
 
   // data register shift, new bit enters at the top of the selected length
   always_comb begin
@@ -166,86 +311,52 @@ module lia_tap
     end
   end
 
-  // shift registers and count since capture
+  // shift registers, reloaded at every capture
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !trst_n) begin
       ir_shift_r <= '0;
       dr_shift_r <= '0;
-      shift_count_r <= '0;
     end else if (rise) begin
-      if (state_r == CAPTURE_IR) begin
+      if (state == CAPTURE_IR) begin
         ir_shift_r <= TAP_IR_CAPTURE;
-        shift_count_r <= '0;
       end
-      if (state_r == SHIFT_IR) begin
+      if (state == SHIFT_IR) begin
         ir_shift_r <= {tdi, ir_shift_r[TAP_IR_LENGTH-1:1]};
       end
-      if (state_r == CAPTURE_DR) begin
-        shift_count_r <= '0;
+      if (state == CAPTURE_DR) begin
         if (sel_idcode) begin
           dr_shift_r <= IDCODE;
         end else if (sel_address) begin
-          dr_shift_r <= {16'h0000, address_r};
+          dr_shift_r <= {16'h0000, address};
         end else if (sel_read) begin
           dr_shift_r <= rd_data_r;
         end else begin
           dr_shift_r <= '0;
         end
       end
-      if (state_r == SHIFT_DR) begin
+      if (state == SHIFT_DR) begin
         dr_shift_r <= dr_shift_nxt;
       end
-      if ((state_r == SHIFT_IR || state_r == SHIFT_DR) && int'(shift_count_r) < COUNT_MAX) begin
-        shift_count_r <= shift_count_r + COUNT_W'(1'b1);
-      end
     end
   end
 
-  // instruction, updated on the falling edge in update-ir
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !trst_n) begin
-      ir_r <= TAP_IR_IDCODE;
-    end else if (state_r == TEST_LOGIC_RESET) begin
-      ir_r <= TAP_IR_IDCODE;
-    end else if (fall && state_r == UPDATE_IR && ir_commit) begin
-      ir_r <= ir_shift_r;
-    end
-  end
-
-  // address, write and read requests
+  // read request, write address and data
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      address_r <= '0;
       wr_addr_r <= '0;
       wr_data_r <= '0;
       rd_req_r  <= 1'b0;
     end else begin
-      rd_req_r <= 1'b0;
-      if (rise && state_r == SELECT_DR_SCAN && state_nxt == CAPTURE_DR && sel_read) begin
-        rd_req_r <= 1'b1;
-      end
-      if (rise && state_r == CAPTURE_DR && sel_read && sel_increment) begin
-        address_r <= address_r + 16'd1;
-      end
-      if (dr_update) begin
-        if (sel_address) begin
-          address_r <= dr_shift_r[TAP_ADDRESS_LENGTH-1:0];
-        end
-        if (sel_write) begin
-          wr_addr_r <= address_r;
-          wr_data_r <= dr_shift_r;
-          if (sel_increment) begin
-            address_r <= address_r + 16'd1;
-          end
-        end
+      rd_req_r <= rise && state == SELECT_DR_SCAN && state_nxt == CAPTURE_DR && sel_read;
+      if (dr_update && sel_write) begin
+        wr_addr_r <= address;
+        wr_data_r <= dr_shift_r;
       end
     end
   end
 
   // write request triplicated, because one upset of it would replay the last write, and each copy
   // goes on to its own copy of the pending flag
-  assign wr_req_nxt = dr_update && sel_write;
-
   /* verilator lint_off PINCONNECTEMPTY */
   lia_tmr_reg #(
       .WIDTH(1),
@@ -254,7 +365,7 @@ module lia_tap
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load('1),
-      .i_d({3{wr_req_nxt}}),
+      .i_d(wr_req_nxt_copies),
       .o_q(wr_req),
       .o_vote(wr_req_copies),
       .o_mismatch()
@@ -282,10 +393,10 @@ module lia_tap
       tdo_r <= 1'b0;
       tdo_en_r <= 1'b0;
     end else if (fall) begin
-      tdo_en_r <= (state_r == SHIFT_DR) || (state_r == SHIFT_IR);
-      if (state_r == SHIFT_DR) begin
+      tdo_en_r <= (state == SHIFT_DR) || (state == SHIFT_IR);
+      if (state == SHIFT_DR) begin
         tdo_r <= dr_shift_r[0];
-      end else if (state_r == SHIFT_IR) begin
+      end else if (state == SHIFT_IR) begin
         tdo_r <= ir_shift_r[0];
       end else begin
         tdo_r <= 1'b0;
@@ -299,30 +410,30 @@ module lia_tap
   assign o_wr_addr = wr_addr_r;
   assign o_wr_data = wr_data_r;
   assign o_rd_req = rd_req_r;
-  assign o_rd_addr = address_r;
+  assign o_rd_addr = address;
 
 `ifndef SYNTHESIS
   a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(state_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(state));
 
   a_edges_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rise && fall));
 
   a_read_before_capture :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (rise && state_r == CAPTURE_DR && sel_read) |-> !rd_wait_r && !rd_req_r);
+      (rise && state == CAPTURE_DR && sel_read) |-> !rd_wait_r && !rd_req_r);
 
   a_write_only_from_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       wr_req
   ) |-> $past(
-      state_r == UPDATE_DR && sel_write
+      state == UPDATE_DR && sel_write
   ));
 
   a_enable_in_shift :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tdo_en |-> (state_r == SHIFT_DR || state_r == SHIFT_IR
-                    || state_r == EXIT1_DR || state_r == EXIT1_IR));
+      o_tdo_en |-> (state == SHIFT_DR || state == SHIFT_IR
+                    || state == EXIT1_DR || state == EXIT1_IR));
 `endif
 
 endmodule

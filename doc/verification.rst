@@ -622,9 +622,9 @@ the write.
    * - ``clct_tap_state_upset``
      - After a WRITE_INC of one or two PATTERN or HOT_MASK words the TAP rests in Run-Test/Idle, and
        one copy of its state is moved to Exit1-DR. The words read back as written and the register at
-       the next address is unchanged. One copy of the TAP state, instruction, shift count or address
-       is also inverted in one bit every 6 to 120 cycles during and between accesses, and every access
-       agrees with the model.
+       the next address is unchanged. One copy of the TAP state, instruction, shift count, address or
+       clock level is also inverted in one bit every 6 to 120 cycles during and between accesses, and
+       every access agrees with the model.
    * - ``clct_automask_upset``
      - Window 64 and hot threshold 5 or 9, with tracks kept off the quiet lines. In six half-windows a
        quiet line's count is deposited at the threshold less one in the capture of its only start bit,

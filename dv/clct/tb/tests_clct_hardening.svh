@@ -11,6 +11,7 @@ localparam int HARDEN_TAP_IR = 34;
 localparam int HARDEN_TAP_SHIFT_COUNT = 35;
 localparam int HARDEN_TAP_ADDRESS = 36;
 localparam int HARDEN_WINDOW = 37;
+localparam int HARDEN_TAP_TCK = 38;
 localparam int HARDEN_COUNT = 40;
 localparam int HARDEN_SEEN_LOW = 50;
 localparam int HARDEN_STROBE_EVENTS = 60;
@@ -36,6 +37,7 @@ end
 `LIA_TB_FLIP_AGENT(HARDEN_TAP_IR, dut.u_cfg.u_access.u_tap.u_ir)
 `LIA_TB_FLIP_AGENT(HARDEN_TAP_SHIFT_COUNT, dut.u_cfg.u_access.u_tap.u_shift_count)
 `LIA_TB_FLIP_AGENT(HARDEN_TAP_ADDRESS, dut.u_cfg.u_access.u_tap.u_address)
+`LIA_TB_FLIP_AGENT(HARDEN_TAP_TCK, dut.u_cfg.u_access.u_tap.u_tck)
 `LIA_TB_FLIP_AGENT(HARDEN_WINDOW, dut.u_input.u_automask.u_window)
 
 for (genvar i = 0; i < HARDEN_QUIET_LINES; i++) begin : g_harden_line
@@ -84,6 +86,7 @@ function automatic void harden_peek(int unit, int copy, output int width, output
     HARDEN_TAP_IR: `LIA_CLCT_TB_HARDEN_PEEK(dut.u_cfg.u_access.u_tap.u_ir)
     HARDEN_TAP_SHIFT_COUNT: `LIA_CLCT_TB_HARDEN_PEEK(dut.u_cfg.u_access.u_tap.u_shift_count)
     HARDEN_TAP_ADDRESS: `LIA_CLCT_TB_HARDEN_PEEK(dut.u_cfg.u_access.u_tap.u_address)
+    HARDEN_TAP_TCK: `LIA_CLCT_TB_HARDEN_PEEK(dut.u_cfg.u_access.u_tap.u_tck)
     HARDEN_WINDOW: `LIA_CLCT_TB_HARDEN_PEEK(dut.u_input.u_automask.u_window)
     HARDEN_AUTOMASK: begin
       width = 32;
@@ -110,6 +113,7 @@ function automatic string harden_name(int unit);
     HARDEN_TAP_IR: return "TAP instruction";
     HARDEN_TAP_SHIFT_COUNT: return "TAP shift count";
     HARDEN_TAP_ADDRESS: return "TAP address";
+    HARDEN_TAP_TCK: return "TAP clock level";
     HARDEN_WINDOW: return "automask half-window";
     HARDEN_AUTOMASK: return "automatic mask";
     default: return $sformatf("unit %0d", unit);
@@ -466,14 +470,20 @@ bit harden_flipper_hold = 0;
 bit harden_flipper_busy = 0;
 int harden_flipper_flips = 0;
 
-// one copy of the TAP state, instruction, shift count or address upset at random cycles
+// one copy of the TAP state, instruction, shift count, address or clock level upset at random cycles
 task automatic harden_tap_flipper();
-  int units[4] = '{HARDEN_TAP_STATE, HARDEN_TAP_IR, HARDEN_TAP_SHIFT_COUNT, HARDEN_TAP_ADDRESS};
+  int units[5] = '{
+      HARDEN_TAP_STATE,
+      HARDEN_TAP_IR,
+      HARDEN_TAP_SHIFT_COUNT,
+      HARDEN_TAP_ADDRESS,
+      HARDEN_TAP_TCK
+  };
   while (harden_flipper_on) begin
     repeat ($urandom_range(120, 6)) @(negedge clk);
     if (!harden_flipper_on || harden_flipper_hold) continue;
     harden_flipper_busy = 1;
-    harden_flip(units[$urandom_range(3, 0)], $urandom_range(2, 0), $urandom_range(31, 0));
+    harden_flip(units[$urandom_range(4, 0)], $urandom_range(2, 0), $urandom_range(31, 0));
     harden_flipper_flips++;
     harden_flipper_busy = 0;
   end
@@ -555,8 +565,13 @@ task automatic test_clct_tap_state_upset();
   join
   drain();
   expect_reg(ADDR_CNT_UPSET);
-  harden_expect_agree('{HARDEN_TAP_STATE, HARDEN_TAP_IR, HARDEN_TAP_SHIFT_COUNT, HARDEN_TAP_ADDRESS}
-                      );
+  harden_expect_agree('{
+                      HARDEN_TAP_STATE,
+                      HARDEN_TAP_IR,
+                      HARDEN_TAP_SHIFT_COUNT,
+                      HARDEN_TAP_ADDRESS,
+                      HARDEN_TAP_TCK
+                      });
   check(harden_flipper_flips > 0, "no TAP register upset at random");
   $display("FIGURE clct_tap_state_upset_random_flips %0d", harden_flipper_flips);
   finish_test(1);

@@ -732,7 +732,11 @@ of them is not hit.
 
 ``clct_tmr_force``, ``clct_tmr_control`` and the three tests above force copies, voter outputs and load
 enables by hierarchical name, so they follow the instance names of the design. The fast control's L1A
-counter is not upset by a cathode test.
+counter is not upset by a cathode test. The cathode has no L1A pin, so its L1A filter is upset only
+while idle. ``clct_automask_upset`` times its deposits in the detection counts and low-seen bits by
+the cycle in which the design first counts a start bit, which it measures once per run on a quiet line
+(``clct_automask_capture_cycle``). Only the timing is taken from the design, and the expected masks
+come from the model.
 
 Correlator
 ----------

@@ -336,9 +336,9 @@ Resync clears the BX0 error flag and the automatic resync candidate. The block h
 Configuration access
 --------------------
 
-The TAP, its instructions and its rules are those of the anode block (``doc/interface.rst``, section
-"Configuration access"), with the IDCODE ``{4'h1, 16'hC1C7, 11'h000, 1'b1}``, whose fields are
-placeholders as in the anode block.
+The TAP, its instructions, its rules and the effects of single upsets in it are those of the anode block
+(``doc/interface.rst``, section "Configuration access"), with the IDCODE ``{4'h1, 16'hC1C7, 11'h000,
+1'b1}``, whose fields are placeholders as in the anode block.
 
 A register write takes effect at a BX boundary. Let ``t`` be the pin sample at which TCK is first low after
 the rising TCK edge that entered Update-DR of a committed WRITE or WRITE_INC. The written value is in

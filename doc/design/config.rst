@@ -33,6 +33,20 @@ shift registers and the shift count change on rising edges. Update-IR, Update-DR
 edges. A saturating count of the bits shifted since Capture decides whether an update commits, and a
 Capture-IR or Capture-DR clears it.
 
+The controller state, the instruction, the shift count and the address are ``lia_tmr_reg`` instances
+(``u_state``, ``u_ir``, ``u_shift_count`` and ``u_address``), and so is the delayed TCK of the edge
+detector (``u_tck``). Each copy finds its own TCK edges from its own vote of ``u_tck`` and computes its
+next state, instruction, count and address, and its own copy of the write request, from its own votes,
+the synchronized pins and the shift registers. A flipped copy or a transient on one copy's logic is
+therefore outvoted and rewritten in the next cycle, and the write request copies never see it. The
+output votes feed the single logic (shift registers, TDO, read request and the write address and data).
+The mismatch outputs are left open, because these registers are not configuration.
+
+The pin synchronizers, the shift registers, the read request and read data, TDO and the write address and
+data stay single. An upset of a synchronizer gives the same false sample as a transient on the pin, Capture
+reloads the shift registers, and the others are used within one access. What one upset of each does is
+listed in ``doc/interface.rst``, section "Configuration access".
+
 A READ or READ_INC request leaves the TAP on the rising edge that enters Capture-DR, and the word is loaded
 into the shift register on the next rising edge, at least 16 cycles later. The slowest read (a spy word
 requested just after the read phases) is held in the TAP 14 cycles after the first edge. An assertion checks
@@ -46,7 +60,7 @@ A committed Update-DR of WRITE sends one write request, which waits in ``lia_cfg
 phase 7, so that a triplicated register shows the new value from the start of phase 0. The request of the
 TAP and the pending flag of the hold are triplicated, because a single upset of either would replay the
 last write, which for a counter clear, a COMMAND or an AUTOMASK word repeats its effect. Each copy of the
-request sets its own copy of the pending flag, and each copy of the flag gives its own apply strobe
+request comes from its own copy of the TAP state and sets its own copy of the pending flag, and each copy of the flag gives its own apply strobe
 (``o_apply_copies``), which loads the matching copy of the addressed register. The address and data of a
 waiting write are single copies, and the voted apply strobe (``o_apply``) serves the counters and
 commands. In that cycle each copy of the addressed ``lia_tmr_reg`` loads, a counter write clears the

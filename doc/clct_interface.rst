@@ -340,13 +340,17 @@ The fast control is the anode block's (``doc/interface.rst``, section "Fast cont
 reset and resync strobes only. Their filters, glitch and too-wide counts, the BX counter with orbit length
 and offset, BC reset, the BX0 check with its error count and flag, and automatic resync behave as there.
 Resync clears the BX0 error flag and the automatic resync candidate. The block has no L1A counter.
+The synchronizers, the filters, the accepted strobes and their dating, the BX counter, the candidate
+and the BX0 error flag are held three times as there, so an upset of one copy is corrected in the next
+cycle and no strobe is lost or acts twice. The record of a BX and the pulse that counts a BX0 error are
+held once as there, and an upset in them spoils the record of that one BX or adds or loses one count.
 
 Configuration access
 --------------------
 
-The TAP, its instructions and its rules are those of the anode block (``doc/interface.rst``, section
-"Configuration access"), with the IDCODE ``{4'h1, 16'hC1C7, 11'h000, 1'b1}``, whose fields are
-placeholders as in the anode block.
+The TAP, its instructions, its rules and the effects of single upsets in it are those of the anode block
+(``doc/interface.rst``, section "Configuration access"), with the IDCODE ``{4'h1, 16'hC1C7, 11'h000,
+1'b1}``, whose fields are placeholders as in the anode block.
 
 A register write takes effect at a BX boundary. Let ``t`` be the pin sample at which TCK is first low after
 the rising TCK edge that entered Update-DR of a committed WRITE or WRITE_INC. The written value is in

@@ -294,6 +294,18 @@ consecutive samples is too wide. It is counted once and has still acted once. No
 samples on consecutive BX act twice. With a minimum width of three or less two strobes of one kind can
 be accepted in one BX. They act once, as a single strobe of that BX, and each is counted as accepted.
 
+The synchronizer and the filter of each strobe are held three times. Each copy of the filter takes the
+samples of its own synchronizer and steps from the majority of the three copies, so a transition reaches
+the filter once two of the three synchronizers have it. Without an upset the synchronizers agree and the
+filter acts as described above. The accepted strobes and the register that collects them for the BX they
+are dated to are held three times as well, and each copy of the BX counter, the L1A counter, the
+automatic resync candidate and the BX0 error flag is loaded from its own copy of that register. An upset
+of one copy of a filter, of an accepted strobe or of that register is corrected in the next cycle, and a
+sample of one synchronizer that differs from the other two is outvoted. Neither loses a strobe or makes
+one act twice. The record of a BX, which carries its BXN, L1A number, strobes and BX0 error flag to the
+trigger and readout paths and to the status register, is held once, and so is the pulse that counts a
+BX0 error in CNT_BX0_ERROR. An upset there spoils the record of that one BX or adds or loses one count.
+
 .. list-table:: Strobe actions
    :header-rows: 1
    :widths: 20 80
@@ -504,6 +516,47 @@ is in effect from the first phase-0 cycle ``c`` with ``c >= t + 5``, that is fro
 ``ceil((t + 5) / 8)``. Until then it waits in a holding register, and in cycle ``c`` it is applied to all
 three copies. Commands, counter clears and automatic mask clears act in the same BX. A read returns the
 value in effect. Writes come at most once per 32 TCK periods, so one holding register suffices.
+
+The TAP controller state, the instruction, the count of bits shifted since Capture, the address, the TCK
+edge detector and the write request are each stored three times. Every copy takes its next value from the
+majority of the three, so an upset of one copy is corrected in the next cycle, before the next TCK edge
+is seen, and changes no access. These corrections are not counted in CNT_UPSET. The pin synchronizers,
+the shift registers, the read request and read data, TDO and the address and data of a write are held
+once, with the effects of one upset given below.
+
+.. list-table:: Single upsets in the TAP
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Upset in
+     - Effect
+   * - TCK synchronizer
+     - One extra TCK period one sample long, taken with TMS and TDI as they stand. It can corrupt the
+       access in progress, for example a write then commits its data shifted by one bit. In Run-Test/Idle
+       with TMS low and in Test-Logic-Reset with TMS high it changes nothing.
+   * - TMS synchronizer
+     - Acts only when it meets a rising TCK edge, which then takes the other branch. It can corrupt the
+       access in progress, and with TCK stopped between accesses it changes nothing. With TCK running in
+       Run-Test/Idle it can lead the TAP into Shift-DR, and when the instruction is WRITE or WRITE_INC the
+       next access then passes Update-DR and writes the bits shifted while idle. TCK should therefore be
+       stopped between accesses.
+   * - TDI synchronizer
+     - A wrong bit when it meets a rising TCK edge in Shift-IR or Shift-DR, in the access in progress.
+       Nothing otherwise.
+   * - TRST_N synchronizer
+     - A TAP reset, as ``i_trst_n`` gives it. The access in progress is lost. A TAP waiting in
+       Run-Test/Idle is left in Test-Logic-Reset with the instruction IDCODE, so the next access is lost
+       unless it starts with five TCK with TMS high.
+   * - Instruction or data shift register
+     - A wrong bit in the access in progress. Capture-IR and Capture-DR reload them.
+   * - Read request, read data
+     - An extra read of the current address, or a wrong word in the read in progress. Every read loads
+       the read data again before its Capture-DR, and reads have no side effects.
+   * - TDO, TDO enable
+     - A wrong TDO bit or enable until the next falling TCK edge.
+   * - Write address and data
+     - They are used only in the cycle in which the write request rises. An upset in that cycle writes a
+       wrong value or address in the access in progress, and at any other time is overwritten before use.
 
 Triplication
 ~~~~~~~~~~~~

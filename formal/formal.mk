@@ -4,7 +4,7 @@
 FORMAL_PROOFS := lia_corr_match_shared lia_corr_match_alct_wide lia_corr_match_alct lia_tap \
 	lia_clct_input lia_derand_queue_cover lia_clct_drift lia_derand_queue lia_fast_strobe \
 	lia_readout_link lia_tmr_reg lia_clct_triad lia_corr_match_counts_wide lia_corr_merge \
-	lia_corr_match_clct lia_corr_match_counts
+	lia_corr_match_clct lia_corr_match_counts lia_tap_upset
 FORMAL_BUILD = $(abspath $(BUILD))/formal
 FORMAL_SEED ?= 1
 FORMAL_SIM = $(subst {filelist},formal/lia_formal_tb.f,$(subst {top},lia_formal_tb,$(subst \

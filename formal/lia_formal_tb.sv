@@ -12,6 +12,7 @@ module lia_formal_tb;
   int           words;
   int           lost;
   int           writes;
+  int           tap_upsets;
   int           small_full;
   int           small_lost;
   int           small_drained;
@@ -27,6 +28,7 @@ module lia_formal_tb;
   // an upset lasts less than a cycle, so it is counted at the clock edge
   always @(posedge clk) begin
     upsets <= upsets + int'(rst_n && !u_tmr_reg.all_equal);
+    tap_upsets <= tap_upsets + int'(rst_n && |u_tap.upset_seen);
   end
 
   // decoder outputs hold between steps, so each hit is counted at the step after it
@@ -67,6 +69,7 @@ module lia_formal_tb;
     words = 0;
     lost = 0;
     writes = 0;
+    tap_upsets = 0;
     small_full = 0;
     small_lost = 0;
     small_drained = 0;
@@ -93,7 +96,8 @@ module lia_formal_tb;
     end
     $display("formal harnesses: %0d random cycles, %0d upsets, %0d strobes, %0d words", CYCLES,
              upsets, strobes, words);
-    $display("formal harnesses: %0d lost l1a, %0d tap data register updates", lost, writes);
+    $display("formal harnesses: %0d lost l1a, %0d tap data register updates, %0d tap upsets", lost,
+             writes, tap_upsets);
     $display("small queue: %0d cycles full, %0d lost l1a, drained %0d times after a loss",
              small_full, small_lost, small_drained);
     $display("cathode: %0d triad hits, %0d holds, %0d validations, %0d skipped entries",
@@ -101,7 +105,7 @@ module lia_formal_tb;
     $display("cathode input releases: %0d after reset, %0d delay, %0d enable, %0d phase",
              input_releases[0], input_releases[1], input_releases[2], input_releases[3]);
     $display("cathode input: %0d hits, %0d triads of a disabled cfeb", input_hits, input_disabled);
-    quiet = upsets == 0 || strobes == 0 || words == 0 || lost == 0 || writes == 0
+    quiet = upsets == 0 || strobes == 0 || words == 0 || lost == 0 || writes == 0 || tap_upsets == 0
         || small_full == 0 || small_lost == 0 || small_drained == 0 || triad_hits == 0
         || triad_holds == 0 || validations == 0 || skips == 0 || input_releases[0] == 0
         || input_releases[1] == 0 || input_releases[2] == 0 || input_releases[3] == 0

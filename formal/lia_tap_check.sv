@@ -104,6 +104,33 @@ module lia_tap_check
       .i_rd_data(i_stim[63:32])
   );
 
+  // One copy of one register is upset in a cycle at most: register target / 3, copy target % 3, in
+  // the order tck, state, instruction, shift count, address.
+  localparam int UPSET_TARGETS = 15;
+  localparam int UPSET_REGISTERS = 5;
+
+  logic [3:0] upset_target;
+  logic upset;
+  logic [15:0] upset_value;
+
+  assign upset_target = i_stim[67:64];
+  assign upset = i_rst_n && (upset_target < 4'(UPSET_TARGETS)) && (i_stim[70:68] == '0);
+  assign upset_value = i_stim[95:80];
+
+  // copies that agree and copies of which two at least agree, per register
+  logic [UPSET_REGISTERS-1:0] agree;
+  logic [UPSET_REGISTERS-1:0] majority;
+
+  assign agree[0] = (u_dut.u_tck.u_copy_a.copy_r == u_dut.u_tck.u_copy_b.copy_r) && (u_dut.u_tck.u_copy_b.copy_r == u_dut.u_tck.u_copy_c.copy_r);
+  assign agree[1] = (u_dut.u_state.u_copy_a.copy_r == u_dut.u_state.u_copy_b.copy_r) && (u_dut.u_state.u_copy_b.copy_r == u_dut.u_state.u_copy_c.copy_r);
+  assign agree[2] = (u_dut.u_ir.u_copy_a.copy_r == u_dut.u_ir.u_copy_b.copy_r) && (u_dut.u_ir.u_copy_b.copy_r == u_dut.u_ir.u_copy_c.copy_r);
+  assign agree[3] = (u_dut.u_shift_count.u_copy_a.copy_r == u_dut.u_shift_count.u_copy_b.copy_r) && (u_dut.u_shift_count.u_copy_b.copy_r == u_dut.u_shift_count.u_copy_c.copy_r);
+  assign agree[4] = (u_dut.u_address.u_copy_a.copy_r == u_dut.u_address.u_copy_b.copy_r) && (u_dut.u_address.u_copy_b.copy_r == u_dut.u_address.u_copy_c.copy_r);
+  assign majority[0] = (u_dut.u_tck.u_copy_a.copy_r == u_dut.u_tck.u_copy_b.copy_r) || (u_dut.u_tck.u_copy_b.copy_r == u_dut.u_tck.u_copy_c.copy_r) || (u_dut.u_tck.u_copy_a.copy_r == u_dut.u_tck.u_copy_c.copy_r);
+  assign majority[1] = (u_dut.u_state.u_copy_a.copy_r == u_dut.u_state.u_copy_b.copy_r) || (u_dut.u_state.u_copy_b.copy_r == u_dut.u_state.u_copy_c.copy_r) || (u_dut.u_state.u_copy_a.copy_r == u_dut.u_state.u_copy_c.copy_r);
+  assign majority[2] = (u_dut.u_ir.u_copy_a.copy_r == u_dut.u_ir.u_copy_b.copy_r) || (u_dut.u_ir.u_copy_b.copy_r == u_dut.u_ir.u_copy_c.copy_r) || (u_dut.u_ir.u_copy_a.copy_r == u_dut.u_ir.u_copy_c.copy_r);
+  assign majority[3] = (u_dut.u_shift_count.u_copy_a.copy_r == u_dut.u_shift_count.u_copy_b.copy_r) || (u_dut.u_shift_count.u_copy_b.copy_r == u_dut.u_shift_count.u_copy_c.copy_r) || (u_dut.u_shift_count.u_copy_a.copy_r == u_dut.u_shift_count.u_copy_c.copy_r);
+  assign majority[4] = (u_dut.u_address.u_copy_a.copy_r == u_dut.u_address.u_copy_b.copy_r) || (u_dut.u_address.u_copy_b.copy_r == u_dut.u_address.u_copy_c.copy_r) || (u_dut.u_address.u_copy_a.copy_r == u_dut.u_address.u_copy_c.copy_r);
   // pins as the controller sees them
   logic rise;
   logic fall;
@@ -230,11 +257,158 @@ module lia_tap_check
     end
   end
 
+  logic wr_req_agree;
+
+  assign wr_req_agree = (u_dut.u_wr_req.u_copy_a.copy_r == ref_wr_req_r)
+      && (u_dut.u_wr_req.u_copy_b.copy_r == ref_wr_req_r)
+      && (u_dut.u_wr_req.u_copy_c.copy_r == ref_wr_req_r);
+
+  // The next values that the voted registers give, one step at a time. With at most one copy of each
+  // register upset, every copy not upset at the last edge must hold them.
+  logic [3:0] voted_state;
+  logic [LIA_IR_LENGTH-1:0] voted_ir;
+  logic [COUNT_W-1:0] voted_count;
+  logic [15:0] voted_address;
+  logic voted_write;
+  logic voted_increment;
+  logic [COUNT_W-1:0] voted_length;
+  logic step_tck_r;
+  logic [3:0] step_state_r;
+  logic [LIA_IR_LENGTH-1:0] step_ir_r;
+  logic [COUNT_W-1:0] step_count_r;
+  logic [15:0] step_address_r;
+  logic step_wr_req_r;
+
+  assign voted_state = u_dut.state;
+  assign voted_ir = u_dut.ir;
+  assign voted_count = u_dut.shift_count;
+  assign voted_address = u_dut.address;
+  assign voted_write = (voted_ir == LIA_IR_WRITE) || (voted_ir == LIA_IR_WRITE_INC);
+  assign voted_increment = (voted_ir == LIA_IR_WRITE_INC) || (voted_ir == LIA_IR_READ_INC);
+
+  always_comb begin
+    case (voted_ir)
+      LIA_IR_IDCODE, LIA_IR_WRITE, LIA_IR_WRITE_INC, LIA_IR_READ, LIA_IR_READ_INC:
+      voted_length = COUNT_W'(LIA_DATA_LENGTH);
+      LIA_IR_ADDRESS: voted_length = COUNT_W'(LIA_ADDRESS_LENGTH);
+      default: voted_length = COUNT_W'(1);
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_tck_r <= 1'b0;
+      step_state_r <= TEST_LOGIC_RESET;
+      step_ir_r <= LIA_IR_IDCODE;
+      step_count_r <= '0;
+      step_address_r <= '0;
+      step_wr_req_r <= 1'b0;
+    end else begin
+      step_tck_r <= u_dut.tck;
+      step_state_r <= voted_state;
+      step_ir_r <= voted_ir;
+      step_count_r <= voted_count;
+      step_address_r <= voted_address;
+      step_wr_req_r <= 1'b0;
+      if (!u_dut.trst_n) begin
+        step_state_r <= TEST_LOGIC_RESET;
+        step_ir_r <= LIA_IR_IDCODE;
+        step_count_r <= '0;
+      end else begin
+        if (rise) begin
+          step_state_r <= next_state(voted_state, tms);
+          if (voted_state == CAPTURE_IR || voted_state == CAPTURE_DR) begin
+            step_count_r <= '0;
+          end
+          if ((voted_state == SHIFT_IR || voted_state == SHIFT_DR) && voted_count < COUNT_MAX) begin
+            step_count_r <= voted_count + COUNT_W'(1);
+          end
+          if (voted_state == CAPTURE_DR && voted_increment && !voted_write) begin
+            step_address_r <= voted_address + 16'd1;
+          end
+        end
+        if (voted_state == TEST_LOGIC_RESET) begin
+          step_ir_r <= LIA_IR_IDCODE;
+        end else if (fall && voted_state == UPDATE_IR && voted_count >= COUNT_W'(LIA_IR_LENGTH)) begin
+          step_ir_r <= u_dut.ir_shift_r;
+        end
+        if (fall && voted_state == UPDATE_DR && voted_count >= voted_length) begin
+          if (voted_ir == LIA_IR_ADDRESS) begin
+            step_address_r <= u_dut.dr_shift_r[15:0];
+          end
+          if (voted_write) begin
+            step_wr_req_r <= 1'b1;
+            if (voted_increment) begin
+              step_address_r <= voted_address + 16'd1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  logic [UPSET_REGISTERS-1:0] stepped;
+  logic wr_req_stepped;
+
+  assign stepped[0] = (u_dut.u_tck.u_copy_a.copy_r == step_tck_r) && (u_dut.u_tck.u_copy_b.copy_r == step_tck_r)
+      && (u_dut.u_tck.u_copy_c.copy_r == step_tck_r);
+  assign stepped[1] = (u_dut.u_state.u_copy_a.copy_r == step_state_r) && (u_dut.u_state.u_copy_b.copy_r == step_state_r)
+      && (u_dut.u_state.u_copy_c.copy_r == step_state_r);
+  assign stepped[2] = (u_dut.u_ir.u_copy_a.copy_r == step_ir_r) && (u_dut.u_ir.u_copy_b.copy_r == step_ir_r)
+      && (u_dut.u_ir.u_copy_c.copy_r == step_ir_r);
+  assign stepped[3] = (u_dut.u_shift_count.u_copy_a.copy_r == step_count_r) && (u_dut.u_shift_count.u_copy_b.copy_r == step_count_r)
+      && (u_dut.u_shift_count.u_copy_c.copy_r == step_count_r);
+  assign stepped[4] = (u_dut.u_address.u_copy_a.copy_r == step_address_r) && (u_dut.u_address.u_copy_b.copy_r == step_address_r)
+      && (u_dut.u_address.u_copy_c.copy_r == step_address_r);
+  assign wr_req_stepped = (u_dut.u_wr_req.u_copy_a.copy_r == step_wr_req_r)
+      && (u_dut.u_wr_req.u_copy_b.copy_r == step_wr_req_r)
+      && (u_dut.u_wr_req.u_copy_c.copy_r == step_wr_req_r);
+
 `ifdef FORMAL
+  // the proof script gives the chosen copy a free value at the next edge
+  (* keep *)logic upset_tck_a;
+  (* keep *)logic upset_tck_b;
+  (* keep *)logic upset_tck_c;
+  (* keep *)logic upset_state_a;
+  (* keep *)logic upset_state_b;
+  (* keep *)logic upset_state_c;
+  (* keep *)logic upset_ir_a;
+  (* keep *)logic upset_ir_b;
+  (* keep *)logic upset_ir_c;
+  (* keep *)logic upset_count_a;
+  (* keep *)logic upset_count_b;
+  (* keep *)logic upset_count_c;
+  (* keep *)logic upset_address_a;
+  (* keep *)logic upset_address_b;
+  (* keep *)logic upset_address_c;
+
+  assign upset_tck_a = upset && (upset_target == 4'd0);
+  assign upset_tck_b = upset && (upset_target == 4'd1);
+  assign upset_tck_c = upset && (upset_target == 4'd2);
+  assign upset_state_a = upset && (upset_target == 4'd3);
+  assign upset_state_b = upset && (upset_target == 4'd4);
+  assign upset_state_c = upset && (upset_target == 4'd5);
+  assign upset_ir_a = upset && (upset_target == 4'd6);
+  assign upset_ir_b = upset && (upset_target == 4'd7);
+  assign upset_ir_c = upset && (upset_target == 4'd8);
+  assign upset_count_a = upset && (upset_target == 4'd9);
+  assign upset_count_b = upset && (upset_target == 4'd10);
+  assign upset_count_c = upset && (upset_target == 4'd11);
+  assign upset_address_a = upset && (upset_target == 4'd12);
+  assign upset_address_b = upset && (upset_target == 4'd13);
+  assign upset_address_c = upset && (upset_target == 4'd14);
+
+  // registers upset at the last edge
+  logic [UPSET_REGISTERS-1:0] upset_seen;
   logic started_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
+    upset_seen[0] <= upset_tck_a || upset_tck_b || upset_tck_c;
+    upset_seen[1] <= upset_state_a || upset_state_b || upset_state_c;
+    upset_seen[2] <= upset_ir_a || upset_ir_b || upset_ir_c;
+    upset_seen[3] <= upset_count_a || upset_count_b || upset_count_c;
+    upset_seen[4] <= upset_address_a || upset_address_b || upset_address_c;
   end
 
   always_comb begin
@@ -245,28 +419,112 @@ module lia_tap_check
 
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
-      assert (u_dut.state_r == ref_state_r);
+`ifndef TAP_UPSETS
+      assert (u_dut.state == ref_state_r);
       if (tms_high_r == RESET_TCKS) begin
-        assert (u_dut.state_r == TEST_LOGIC_RESET);
+        assert (u_dut.state == TEST_LOGIC_RESET);
       end
-      assert (u_dut.ir_r == ref_ir_r);
+      assert (u_dut.ir == ref_ir_r);
       assert (rd_addr == ref_address_r);
       assert (wr_req == {3{ref_wr_req_r}});
       if (|wr_req) begin
         assert (wr_addr == ref_wr_addr_r && wr_data == ref_wr_data_r);
       end
+`endif
+`ifdef TAP_UPSETS
+      assert (majority == '1);
+      assert ((agree | upset_seen) == '1);
+      assert ((stepped | upset_seen) == '1);
+      assert (wr_req_stepped);
+`else
+      assert (agree == '1);
+      assert (wr_req_agree);
+`endif
     end
   end
 `else
+  // the chosen copy takes a value half a cycle before the edge, as an upset would give it
+  logic [UPSET_REGISTERS-1:0] upset_seen;
+
+  always @(negedge i_clk) begin
+    upset_seen = '0;
+    if (upset) begin
+      upset_seen[upset_target/3] = 1'b1;
+      case (upset_target)
+        4'd0: begin
+          force u_dut.u_tck.u_copy_a.copy_r = upset_value[0];
+          release u_dut.u_tck.u_copy_a.copy_r;
+        end
+        4'd1: begin
+          force u_dut.u_tck.u_copy_b.copy_r = upset_value[0];
+          release u_dut.u_tck.u_copy_b.copy_r;
+        end
+        4'd2: begin
+          force u_dut.u_tck.u_copy_c.copy_r = upset_value[0];
+          release u_dut.u_tck.u_copy_c.copy_r;
+        end
+        4'd3: begin
+          force u_dut.u_state.u_copy_a.copy_r = upset_value[3:0];
+          release u_dut.u_state.u_copy_a.copy_r;
+        end
+        4'd4: begin
+          force u_dut.u_state.u_copy_b.copy_r = upset_value[3:0];
+          release u_dut.u_state.u_copy_b.copy_r;
+        end
+        4'd5: begin
+          force u_dut.u_state.u_copy_c.copy_r = upset_value[3:0];
+          release u_dut.u_state.u_copy_c.copy_r;
+        end
+        4'd6: begin
+          force u_dut.u_ir.u_copy_a.copy_r = upset_value[3:0];
+          release u_dut.u_ir.u_copy_a.copy_r;
+        end
+        4'd7: begin
+          force u_dut.u_ir.u_copy_b.copy_r = upset_value[3:0];
+          release u_dut.u_ir.u_copy_b.copy_r;
+        end
+        4'd8: begin
+          force u_dut.u_ir.u_copy_c.copy_r = upset_value[3:0];
+          release u_dut.u_ir.u_copy_c.copy_r;
+        end
+        4'd9: begin
+          force u_dut.u_shift_count.u_copy_a.copy_r = upset_value[5:0];
+          release u_dut.u_shift_count.u_copy_a.copy_r;
+        end
+        4'd10: begin
+          force u_dut.u_shift_count.u_copy_b.copy_r = upset_value[5:0];
+          release u_dut.u_shift_count.u_copy_b.copy_r;
+        end
+        4'd11: begin
+          force u_dut.u_shift_count.u_copy_c.copy_r = upset_value[5:0];
+          release u_dut.u_shift_count.u_copy_c.copy_r;
+        end
+        4'd12: begin
+          force u_dut.u_address.u_copy_a.copy_r = upset_value;
+          release u_dut.u_address.u_copy_a.copy_r;
+        end
+        4'd13: begin
+          force u_dut.u_address.u_copy_b.copy_r = upset_value;
+          release u_dut.u_address.u_copy_b.copy_r;
+        end
+        4'd14: begin
+          force u_dut.u_address.u_copy_c.copy_r = upset_value;
+          release u_dut.u_address.u_copy_c.copy_r;
+        end
+        default: ;
+      endcase
+    end
+  end
+
   a_state_follows_standard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.state_r == ref_state_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.state == ref_state_r);
 
   a_five_tms_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tms_high_r == RESET_TCKS |-> u_dut.state_r == TEST_LOGIC_RESET);
+      tms_high_r == RESET_TCKS |-> u_dut.state == TEST_LOGIC_RESET);
 
   a_instruction_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.ir_r == ref_ir_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.ir == ref_ir_r);
 
   a_address_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_addr == ref_address_r);
@@ -277,6 +535,15 @@ module lia_tap_check
   a_write_contents :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       |wr_req |-> wr_addr == ref_wr_addr_r && wr_data == ref_wr_data_r);
+
+  a_upset_corrected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (agree | upset_seen) == '1);
+
+  a_upset_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (stepped | upset_seen) == '1);
+
+  a_upset_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_req_agree && wr_req_stepped);
 `endif
 
 endmodule

@@ -5,7 +5,7 @@ mode prove
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DTAP_UPSETS lia_common_pkg.sv lia_pkg.sv lia_reg_pkg.sv lia_sync.sv lia_tmr_copy.sv lia_tmr_reg.sv lia_tap.sv lia_tap_check.sv --top lia_tap_check
+read_slang -DFORMAL -DTAP_UPSETS lia_common_pkg.sv lia_cfg_fast_pkg.sv lia_pkg.sv lia_reg_pkg.sv lia_sync.sv lia_tmr_copy.sv lia_tmr_reg.sv lia_tap.sv lia_tap_check.sv --top lia_tap_check
 prep -flatten -top lia_tap_check
 abstract -state -enable upset_tck_a w:u_dut.u_tck.u_copy_a.copy_r
 abstract -state -enable upset_tck_b w:u_dut.u_tck.u_copy_b.copy_r
@@ -25,6 +25,7 @@ abstract -state -enable upset_address_c w:u_dut.u_address.u_copy_c.copy_r
 
 [files]
 ../rtl/lia_common_pkg.sv
+../rtl/lia_cfg_fast_pkg.sv
 ../rtl/lia_pkg.sv
 ../rtl/lia_reg_pkg.sv
 ../rtl/lia_sync.sv

@@ -855,6 +855,30 @@ worked out by hand.
    * - ``corr_trst_mid``
      - TAP reset by ``i_trst_n`` and by five TCK with TMS high in mid-traffic, each followed at once by
        an access.
+   * - ``corr_fast_strobe_upsets``
+     - One copy of the filter state of each strobe flipped at random cycles, also while a strobe is
+       filtered, one copy of the accepted-strobe pulse raised where no strobe is and dropped in the cycle
+       of an acceptance, and one copy of the strobes seen and of the glitch and too-wide pulses flipped.
+       The traffic has BXN checks on both inputs, BX0s at the right count, BC resets, resyncs, glitches
+       and too-wide pulses. Outputs, flags and counters follow the model, and no BX0 error occurs. The
+       block has no L1A or test pulse pin, so those two filters are flipped with their inputs low.
+   * - ``corr_fast_bx0_flag_upset``
+     - One copy of the BX0 error flag raised while clear, around BX0s, resyncs and BC resets, and
+       dropped while set. STATUS and the ``sync_error`` bit of every LCT follow the model, and a BX0 at a
+       wrong count sets both flags and counts once.
+   * - ``corr_flag_upsets``
+     - One copy of the sync and format error flags raised and of their requests set while the flags are
+       clear, and dropped and cleared while they are set, under traffic. A capture error, a BXN mismatch
+       and malformed segments set the flags and the clears of ``COMMAND`` clear them, as the model.
+   * - ``corr_upset_flag_copy``
+     - One copy of the configuration upset flag raised while clear and dropped while set, with STATUS
+       and ``CNT_UPSET`` unchanged. A real configuration upset then sets the flag and counts once.
+   * - ``corr_tap_state_upset``
+     - After a WRITE_INC scan, one copy of the TAP state moved from Run-Test/Idle to Exit1-DR (and to
+       Update-DR, Shift-DR, Update-IR, Capture-DR and Test-Logic-Reset), then every RW register and the
+       next address read back and one more write made. One bit of one copy of the state, instruction,
+       shift count and address is then flipped at random cycles during 40 random accesses. Every access
+       and every LCT follows the model.
    * - ``corr_random_full``
      - Random streams with two segments on each input in almost every BX, at ``h`` of 0 and 7 and at
        one ``h`` from 1 to 3 and one from 4 to 6, each round after a reset and with random sample
@@ -862,6 +886,10 @@ worked out by hand.
        tracks are placed (``+FILL``, 97% per slot by default). Every counter after each round, every
        delivered CLCT in an LCT or unmatched, and the occupancy reached as ``FIGURE`` lines. The run
        fails below a full pair on both inputs in 80% of BX.
+
+The five tests from ``corr_fast_strobe_upsets`` on check one cycle after every flip, and again at their
+end, that the three copies of every triplicated state of the fast control, the flags and the TAP agree.
+They force these copies by hierarchical name, so they follow the instance names of the design.
 
 .. list-table:: Correlator unit testbenches
    :header-rows: 1

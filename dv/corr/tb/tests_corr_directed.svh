@@ -1,5 +1,6 @@
 `include "tests_corr_regs.svh"
 `include "tests_corr_upsets.svh"
+`include "tests_corr_hardening.svh"
 
 // segments and LCTs with the fields written out
 function automatic alct_t alct_seg(int key, int quality, bit accel, longint bxn);
@@ -1504,6 +1505,7 @@ task automatic corr_directed_test(string name, output bit handled);
     default: begin
       corr_regs_test(name, handled);
       if (!handled) corr_upsets_test(name, handled);
+      if (!handled) corr_hardening_test(name, handled);
     end
   endcase
 endtask

@@ -327,6 +327,11 @@ The format error flag is sticky in the same way. It is set by a malformed segmen
 and cleared only by a write of ``COMMAND`` with ``clear_format_error`` set. It is shown in ``STATUS`` and is
 not carried in the LCTs.
 
+Both flags, and the set and clear requests gathered during a BX, are triplicated and corrected in the next
+cycle. A single upset of them therefore never sets or clears a flag and reaches no LCT. The registers that
+carry an input's segments and the results of its checks are held once, so an upset there can look like an
+error of that input and then sets a flag like one.
+
 Changes of setting
 ------------------
 
@@ -355,6 +360,10 @@ The fast control is the anode block's (``doc/interface.rst``, "Fast control"), w
 resync strobes only. Their filters, glitch and too-wide counts, the BX counter with orbit length and offset,
 BC reset, the BX0 check with its error count and flag, and automatic resync behave as there. Resync clears
 the BX0 error flag and the automatic resync candidate. The block has no L1A counter.
+The synchronizers, the filters, the accepted strobes and their dating, the BX counter, the candidate
+and the BX0 error flag are held three times as there, so an upset of one copy is corrected in the next
+cycle and no strobe is lost or acts twice. The record of a BX and the pulse that counts a BX0 error are
+held once as there, and an upset in them spoils the record of that one BX or adds or loses one count.
 
 Configuration access
 --------------------
@@ -372,7 +381,10 @@ Every configuration bit is stored three times and the logic uses the majority. I
 write, each copy that differs from the majority is rewritten with it. Each cycle with such a correction
 increments ``CNT_UPSET`` once and sets the sticky upset flag. A write and a correction in one cycle give
 the written value and count nothing. A correction in the cycle in which the upset flag is cleared leaves it
-set. The phase counter and the BX counter are triplicated in the same way without counting.
+set. The phase counter, the BX counter, the upset flag and the sync and format error flags are triplicated
+in the same way without counting. The correction pulses that set the upset flag and count in
+``CNT_UPSET`` are held once, because an upset of one of them lasts a single cycle and adds at most one
+count, and the flag it sets reports an upset that did happen.
 
 Register map
 ------------

@@ -877,8 +877,8 @@ worked out by hand.
      - After a WRITE_INC scan, one copy of the TAP state moved from Run-Test/Idle to Exit1-DR (and to
        Update-DR, Shift-DR, Update-IR, Capture-DR and Test-Logic-Reset), then every RW register and the
        next address read back and one more write made. One bit of one copy of the state, instruction,
-       shift count and address is then flipped at random cycles during 40 random accesses. Every access
-       and every LCT follows the model.
+       shift count, address and sampled TCK level is then flipped at random cycles during 40 random
+       accesses. Every access and every LCT follows the model.
    * - ``corr_random_full``
      - Random streams with two segments on each input in almost every BX, at ``h`` of 0 and 7 and at
        one ``h`` from 1 to 3 and one from 4 to 6, each round after a reset and with random sample

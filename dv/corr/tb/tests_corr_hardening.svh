@@ -13,15 +13,16 @@ localparam int POINT_TAP_STATE = 42;
 localparam int POINT_TAP_IR = 43;
 localparam int POINT_TAP_COUNT = 44;
 localparam int POINT_TAP_ADDRESS = 45;
+localparam int POINT_TAP_TCK = 46;
 
 // watched only, for the agreement at the end
-localparam int POINT_PHASE = 46;
-localparam int POINT_BX_FREE = 47;
-localparam int POINT_DATING = 48;
-localparam int POINT_BXN = 49;
-localparam int POINT_L1A_COUNT = 50;
-localparam int POINT_CANDIDATE = 51;
-localparam int POINT_TAP_WRITE = 52;
+localparam int POINT_PHASE = 47;
+localparam int POINT_BX_FREE = 48;
+localparam int POINT_DATING = 49;
+localparam int POINT_BXN = 50;
+localparam int POINT_L1A_COUNT = 51;
+localparam int POINT_CANDIDATE = 52;
+localparam int POINT_TAP_WRITE = 53;
 localparam int POINT_FIRST = POINT_STATE;
 localparam int POINT_LAST = POINT_TAP_WRITE;
 
@@ -53,6 +54,7 @@ localparam int TAP_EXIT1_DR = 5;
 `LIA_TB_FLIP_AGENT(POINT_TAP_IR, dut.u_cfg.u_access.u_tap.u_ir)
 `LIA_TB_FLIP_AGENT(POINT_TAP_COUNT, dut.u_cfg.u_access.u_tap.u_shift_count)
 `LIA_TB_FLIP_AGENT(POINT_TAP_ADDRESS, dut.u_cfg.u_access.u_tap.u_address)
+`LIA_TB_FLIP_AGENT(POINT_TAP_TCK, dut.u_cfg.u_access.u_tap.u_tck)
 
 `define LIA_CORR_TB_POINT(path) \
     begin \
@@ -92,6 +94,7 @@ function automatic void point_copies(int point, output logic [31:0] copies[3], o
     POINT_TAP_IR: `LIA_CORR_TB_POINT(dut.u_cfg.u_access.u_tap.u_ir)
     POINT_TAP_COUNT: `LIA_CORR_TB_POINT(dut.u_cfg.u_access.u_tap.u_shift_count)
     POINT_TAP_ADDRESS: `LIA_CORR_TB_POINT(dut.u_cfg.u_access.u_tap.u_address)
+    POINT_TAP_TCK: `LIA_CORR_TB_POINT(dut.u_cfg.u_access.u_tap.u_tck)
     POINT_PHASE: `LIA_CORR_TB_POINT(dut.u_fast.u_phase)
     POINT_BX_FREE: `LIA_CORR_TB_POINT(dut.u_fast.u_bx_free)
     POINT_DATING: `LIA_CORR_TB_POINT(dut.u_fast.u_dating)
@@ -123,6 +126,7 @@ function automatic string point_name(int point);
     POINT_TAP_IR: return "TAP instruction";
     POINT_TAP_COUNT: return "TAP shift count";
     POINT_TAP_ADDRESS: return "TAP address";
+    POINT_TAP_TCK: return "TAP clock level";
     POINT_PHASE: return "phase counter";
     POINT_BX_FREE: return "free BX counter";
     POINT_DATING: return "dating register";
@@ -704,11 +708,11 @@ endtask
 bit tap_flipping = 0;
 
 task automatic tap_flips();
-  int points[4] = '{POINT_TAP_STATE, POINT_TAP_IR, POINT_TAP_COUNT, POINT_TAP_ADDRESS};
+  int points[5] = '{POINT_TAP_STATE, POINT_TAP_IR, POINT_TAP_COUNT, POINT_TAP_ADDRESS, POINT_TAP_TCK};
   while (tap_flipping) begin
     repeat ($urandom_range(300, 20)) @(posedge clk);
     if (flip_plan.size() == 0)
-      plan_flip(points[$urandom_range(3, 0)], FLIP_BIT, $urandom(), cycle + 1);
+      plan_flip(points[$urandom_range(4, 0)], FLIP_BIT, $urandom(), cycle + 1);
   end
 endtask
 
@@ -732,7 +736,7 @@ task automatic random_access();
 endtask
 
 // the TAP state of one copy moved to Exit1-DR in Run-Test/Idle after WRITE_INC, then flips of the
-// state, instruction, shift count and address at random cycles
+// state, instruction, shift count, address and TCK level at random cycles
 task automatic test_corr_tap_state_upset();
   int starts[8] = '{REG_SCRATCH, REG_ALCT_CTRL, REG_CLCT_CTRL, REG_MATCH_CTRL, REG_FAST_CTRL,
                     REG_ORBIT, REG_ALCT_CTRL, REG_FAST_CTRL};
@@ -783,10 +787,12 @@ task automatic test_corr_tap_state_upset();
   expect_counters();
   check_points_agree("after the TAP upsets");
   check(flips_of(POINT_TAP_STATE, FLIP_BIT) > 0 && flips_of(POINT_TAP_IR, FLIP_BIT) > 0 &&
-        flips_of(POINT_TAP_COUNT, FLIP_BIT) > 0 && flips_of(POINT_TAP_ADDRESS, FLIP_BIT) > 0,
-        $sformatf("random TAP flips: state %0d, instruction %0d, count %0d, address %0d", flips_of(
-                  POINT_TAP_STATE, FLIP_BIT), flips_of(POINT_TAP_IR, FLIP_BIT), flips_of(
-                  POINT_TAP_COUNT, FLIP_BIT), flips_of(POINT_TAP_ADDRESS, FLIP_BIT)));
+        flips_of(POINT_TAP_COUNT, FLIP_BIT) > 0 && flips_of(POINT_TAP_ADDRESS, FLIP_BIT) > 0 &&
+        flips_of(POINT_TAP_TCK, FLIP_BIT) > 0, $sformatf(
+        "random TAP flips: state %0d, instruction %0d, count %0d, address %0d, clock level %0d",
+        flips_of(POINT_TAP_STATE, FLIP_BIT), flips_of(POINT_TAP_IR, FLIP_BIT), flips_of(
+        POINT_TAP_COUNT, FLIP_BIT), flips_of(POINT_TAP_ADDRESS, FLIP_BIT), flips_of(
+        POINT_TAP_TCK, FLIP_BIT)));
   $display("FIGURE corr_tap_state_upset_flips %0d", flips_made);
   finish_test(1);
 endtask

@@ -241,6 +241,39 @@ Fast-control and configuration tests
        (a copy that is high set low). An idle flip applies nothing in the 24 cycles after it, the written
        value reads back, CNT_L1A (which a replayed clear would zero) and CNT_UPSET equal the model's, and
        the upset flag stays clear.
+   * - ``fast_strobe_upsets``
+     - Every strobe under tracks and L1As with minimum width 3, an orbit of 64 BX and a BXN offset of 5.
+       BX0 mostly at the right count after BC resets, test pulses firing the injector, resyncs loading a
+       nonzero L1A offset. In 80 rounds one copy of a strobe filter's state is inverted in one bit from
+       just before its pulse reaches the filter to after it is idle again, or at a random cycle, one
+       copy's accept is set for a cycle with no strobe near or cleared in the cycle of an accept, one
+       bit of one copy of the dating register is inverted in each phase of the BX, and one copy's
+       filter events are inverted, also during a glitch. Each copy agrees again one edge later, every
+       LCT, event and counter equals the model's, and STATUS shows the model's BX0 error flag.
+   * - ``fast_bx0_flag_upset``
+     - One copy of the BX0 error flag set for a cycle while it is clear, 18 times under traffic, half of
+       them within three BX of an L1A's dating. No header carries the flag and STATUS shows it clear.
+       A BX0 at a wrong count then sets it, one copy cleared leaves it set, and a resync with an L1A
+       in its own BX clears it. Headers, STATUS and CNT_BX0_ERROR against the model.
+   * - ``cfg_upset_flag_copy``
+     - As ``fast_bx0_flag_upset`` for the configuration upset flag. CNT_UPSET stays zero, then one
+       correction of SCRATCH sets the flag and counts once, one copy of the flag cleared leaves it set,
+       and COMMAND bit 2 clears it.
+   * - ``cfg_tap_state_upset``
+     - After a WRITE_INC block of INJECT_PATTERN words, one copy of the TAP state set from Run-Test/Idle
+       to Exit1-DR with TCK low or high, six times. The next access is a further WRITE_INC word or a
+       block read, and the words written, the word after them and SCRATCH read back as the model
+       holds them. Then random accesses under single-bit upsets of one copy of the state, instruction,
+       shift count and address every 3 to 50 cycles. Every read equals the model and each copy agrees
+       one edge after its upset.
+   * - ``input_automask_upset``
+     - Automatic masking with a threshold of 5 and a window of 32 BX. The count of about 30 quiet
+       channels set to 4 (one bit from zero) in successive cycles around the capture of a single edge,
+       and the low-seen bit of about 24 quiet channels cleared in successive cycles around the end of a
+       half-window, twice each. One copy of the half-window state inverted twelve times, half of them in
+       the last BX of a half-window. Then a hot and a stuck channel. The mask of the block is compared
+       in every BX with the model's, which it may follow by up to four BX, and the AUTOMASK registers,
+       CNT_AUTOMASKED and every LCT and event equal the model's.
    * - ``cfg_counters``
      - Every counter cleared, then a mixed run with noise, hot, stuck and chattering channels, glitches
        and too-wide strobes. Every counter and the AUTOMASK registers against the model, then cleared.

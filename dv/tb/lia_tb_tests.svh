@@ -1416,6 +1416,7 @@ endtask
 
 `include "tests_upsets.svh"
 `include "tests_counter_boundary.svh"
+`include "tests_hardening.svh"
 
 task automatic run_test(string name);
   start_reset(12);
@@ -1533,6 +1534,8 @@ task automatic run_test(string name);
       upsets_test(name, handled);
       if (handled) return;
       counter_boundary_test(name, handled);
+      if (handled) return;
+      hardening_test(name, handled);
       if (handled) return;
       $display("TEST %s FAILED: unknown test", name);
       $fatal(1, "unknown test");

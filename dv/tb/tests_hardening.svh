@@ -1,7 +1,7 @@
 // single-copy upsets of the fast control filters, sticky flags, TAP and automatic masking detection
 
 // the configuration upset flag of the anode
-`define LIA_TB_ALCT_UPSET_FLAG dut.u_cfg.u_regs.u_upset.u_flag
+`define LIA_TB_ALCT_UPSET_FLAG dut.u_cfg.u_regs.u_write.u_upset.u_flag
 
 localparam int FORCE_STROBE_STATE = 20;
 localparam int FORCE_STROBE_ACCEPT = 25;

@@ -504,7 +504,9 @@ task automatic test_fast_bx0_flag_upset();
         )
         ));
   check(hard_agree(FORCE_BX0_FLAG) && hard_fast_agree(), "fast control copies differ at the end");
-  hard_expect_counters();
+  expect_counter(u_sb.regs.ADDR_CNT_BX0_ERROR);
+  expect_counter(u_sb.regs.ADDR_CNT_L1A);
+  expect_counter(u_sb.regs.ADDR_CNT_UPSET);
   finish_test(1, 1);
 endtask
 
@@ -514,6 +516,8 @@ task automatic test_cfg_upset_flag_copy();
   bit [31:0] count;
   int before_upset;
   int at;
+  int copy;
+  int bit_index;
   chamber.noise_on = 1;
   write_reg(u_sb.regs.ADDR_SCRATCH, $urandom() | 32'h1);
   traffic(20, 20, 5);
@@ -543,8 +547,9 @@ task automatic test_cfg_upset_flag_copy();
         ));
 
   // a correction of SCRATCH sets the flag and counts once; one copy of the flag cleared keeps it
-  `LIA_TB_UPSET_ANY(FORCE_SCRATCH, dut.u_cfg.u_regs.u_scratch, 32, $urandom_range(2, 0),
-                    $urandom_range(31, 0), at)
+  copy = $urandom_range(2, 0);
+  bit_index = $urandom_range(31, 0);
+  `LIA_TB_UPSET_ANY(FORCE_SCRATCH, dut.u_cfg.u_regs.u_scratch, 32, copy, bit_index, at)
   u_sb.upset_event(at, 1);
   for (int i = 0; i < 4; i++) l1a_at(current_bx() + 3 + 3 * i, i);
   traffic(16, 20, 0);
@@ -579,7 +584,8 @@ task automatic test_cfg_upset_flag_copy();
         ));
   check(hard_agree(FORCE_UPSET_FLAG) && `LIA_TB_COPIES_AGREE(dut.u_cfg.u_regs.u_scratch),
         "upset flag or SCRATCH copies differ at the end");
-  hard_expect_counters();
+  expect_counter(u_sb.regs.ADDR_CNT_UPSET);
+  expect_counter(u_sb.regs.ADDR_CNT_L1A);
   expect_config(u_sb.regs.ADDR_SCRATCH);
   finish_test(1, 1);
 endtask
@@ -861,7 +867,9 @@ task automatic test_input_automask_upset();
   bit [MAX_CHANNELS-1:0] masked;
   bit [31:0] words[$];
   chamber.noise_on = 1;
-  write_reg(u_sb.regs.ADDR_AUTOMASK_CTRL, {7'h0, 1'b1, 2'h0, 6'(AUTOMASK_THRESHOLD),
+  // Bits are set only from the first boundary on, because the reset half-window of 512 BX is long
+  // enough for tracks and noise to reach the low threshold.
+  write_reg(u_sb.regs.ADDR_AUTOMASK_CTRL, {7'h0, 1'b0, 2'h0, 6'(AUTOMASK_THRESHOLD),
                                            16'(AUTOMASK_WINDOW)});
   hot = $urandom_range(NUM_CHANNELS - 1, 0);
   do stuck = $urandom_range(NUM_CHANNELS - 1, 0); while (stuck == hot);
@@ -874,6 +882,8 @@ task automatic test_input_automask_upset();
     begin
       // the programmed half-window is in use from the first boundary of the reset value
       while (current_bx() < AUTOMASK_FIRST_BOUNDARY + 2) wait_bx(1);
+      write_reg(u_sb.regs.ADDR_AUTOMASK_CTRL, {7'h0, 1'b1, 2'h0, 6'(AUTOMASK_THRESHOLD),
+                                               16'(AUTOMASK_WINDOW)});
       for (int round = 0; round < 2; round++) begin
         int boundary = automask_boundary(current_bx() + 2);
         automask_count_round(boundary + 3 + 4 * round, bad, deposited);

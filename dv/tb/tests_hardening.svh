@@ -231,6 +231,7 @@ localparam int FAST_BXN_OFFSET = 5;
 int fast_flips = 0;
 int fast_flips_filtering = 0;
 int fast_wrong_bx0 = 0;
+int fast_bx0_rounds = 0;
 
 // a strobe for one round, kept clear of the random L1As and BX0 at the right count unless asked
 task automatic fast_round_strobe(int strobe, bit wrong_count, int width, output int start,
@@ -262,7 +263,8 @@ task automatic fast_state_round(int strobe, int copy, bit with_strobe);
   int bits;
   if (strobe == STROBE_BX0 || strobe == STROBE_L1A) width = $urandom_range(9, 3);
   if (with_strobe) begin
-    fast_round_strobe(strobe, strobe == STROBE_BX0 && $urandom_range(3, 0) == 0, width, start, bx);
+    if (strobe == STROBE_BX0) fast_bx0_rounds++;
+    fast_round_strobe(strobe, strobe == STROBE_BX0 && fast_bx0_rounds % 3 == 2, width, start, bx);
     hard_at_cycle(start - 1);
     hard_copies(unit, idle, bits);
     hard_at_cycle(start + $urandom_range(width + min_width() + 8, 0));

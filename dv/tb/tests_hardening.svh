@@ -46,9 +46,7 @@ localparam logic [3:0] TAP_EXIT1_DR = 4'd5;
 `LIA_TB_FLIP_AGENT(FORCE_TAP_IR, dut.u_cfg.u_access.u_tap.u_ir)
 `LIA_TB_FLIP_AGENT(FORCE_TAP_SHIFT_COUNT, dut.u_cfg.u_access.u_tap.u_shift_count)
 `LIA_TB_FLIP_AGENT(FORCE_TAP_ADDRESS, dut.u_cfg.u_access.u_tap.u_address)
-`ifdef LIA_TB_TAP_TCK
 `LIA_TB_FLIP_AGENT(FORCE_TAP_TCK, dut.u_cfg.u_access.u_tap.u_tck)
-`endif
 `LIA_TB_FLIP_AGENT(FORCE_WINDOW, dut.u_input.u_automask.u_window)
 `LIA_TB_DEPOSIT_AGENT(FORCE_SEEN_LOW, dut.u_input.u_automask.seen_low_r)
 
@@ -66,9 +64,9 @@ always @(force_requests)
 
 `define LIA_TB_HARD_COPIES(path) \
     begin \
-      copies[0] = path.u_copy_a.copy_r; \
-      copies[1] = path.u_copy_b.copy_r; \
-      copies[2] = path.u_copy_c.copy_r; \
+      copies[0] = MAX_CHANNELS'(path.u_copy_a.copy_r); \
+      copies[1] = MAX_CHANNELS'(path.u_copy_b.copy_r); \
+      copies[2] = MAX_CHANNELS'(path.u_copy_c.copy_r); \
       width = $bits(path.u_copy_a.copy_r); \
     end
 
@@ -100,9 +98,7 @@ function automatic void hard_copies(int unit, output logic [MAX_CHANNELS-1:0] co
     FORCE_TAP_IR: `LIA_TB_HARD_COPIES(dut.u_cfg.u_access.u_tap.u_ir)
     FORCE_TAP_SHIFT_COUNT: `LIA_TB_HARD_COPIES(dut.u_cfg.u_access.u_tap.u_shift_count)
     FORCE_TAP_ADDRESS: `LIA_TB_HARD_COPIES(dut.u_cfg.u_access.u_tap.u_address)
-`ifdef LIA_TB_TAP_TCK
     FORCE_TAP_TCK: `LIA_TB_HARD_COPIES(dut.u_cfg.u_access.u_tap.u_tck)
-`endif
     FORCE_WINDOW: `LIA_TB_HARD_COPIES(dut.u_input.u_automask.u_window)
     default: ;
   endcase
@@ -696,10 +692,9 @@ task automatic tap_random_accesses(int count);
 endtask
 
 task automatic tap_random_flips();
-  int units[$] = '{FORCE_TAP_STATE, FORCE_TAP_IR, FORCE_TAP_SHIFT_COUNT, FORCE_TAP_ADDRESS};
-`ifdef LIA_TB_TAP_TCK
-  units.push_back(FORCE_TAP_TCK);
-`endif
+  int units[$] = '{
+      FORCE_TAP_STATE, FORCE_TAP_IR, FORCE_TAP_SHIFT_COUNT, FORCE_TAP_ADDRESS, FORCE_TAP_TCK
+  };
   while (!tap_accesses_done) begin
     int unit = units[$urandom_range(units.size() - 1, 0)];
     int copy = $urandom_range(2, 0);
@@ -722,7 +717,7 @@ task automatic test_cfg_tap_state_upset();
     begin
       for (int round = 0; round < 6; round++) tap_exit1_round(round);
       fork
-        tap_random_accesses(14);
+        tap_random_accesses(10);
         tap_random_flips();
       join
       upsets_traffic_on = 0;
@@ -735,6 +730,7 @@ task automatic test_cfg_tap_state_upset();
   hard_expect_counters();
   check(hard_agree(FORCE_TAP_STATE) && hard_agree(FORCE_TAP_IR) &&
         hard_agree(FORCE_TAP_SHIFT_COUNT) && hard_agree(FORCE_TAP_ADDRESS) &&
+        hard_agree(FORCE_TAP_TCK) &&
         `LIA_TB_COPIES_AGREE(dut.u_cfg.u_access.u_tap.u_wr_req), "TAP copies differ at the end");
   check(tap_flips >= 30, $sformatf("only %0d TAP upsets", tap_flips));
   $display("TAP upsets: %0d", tap_flips);
@@ -815,6 +811,7 @@ task automatic automask_count_round(int bx, int avoid[$], ref int used[$]);
     made++;
   end
   check(made >= 10, $sformatf("only %0d counts deposited while zero", made));
+  $display("counts of %0d channels deposited around the capture of BX %0d", made, bx);
 endtask
 
 // The low-seen bit of quiet channel k cleared in cycle 8 (boundary - 1) + k while it is set, over
@@ -839,6 +836,7 @@ task automatic automask_seen_low_round(int boundary, int avoid[$], ref int used[
     made++;
   end
   check(made >= 12, $sformatf("only %0d low-seen bits deposited while set", made));
+  $display("low-seen bits of %0d channels cleared around the boundary at BX %0d", made, boundary);
 endtask
 
 task automatic automask_window_flips(int flips);

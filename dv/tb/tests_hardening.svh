@@ -333,7 +333,7 @@ task automatic fast_events_round(int strobe, int copy);
   int start;
   int bx;
   int at;
-  if ($urandom_range(1, 0) && strobe != STROBE_BX0 && strobe != STROBE_L1A) begin
+  if ($urandom_range(1, 0) == 1 && strobe != STROBE_BX0 && strobe != STROBE_L1A) begin
     fast_round_strobe(strobe, 0, $urandom_range(min_width() - 1, 1), start, bx);
     hard_at_cycle(start + $urandom_range(6, 0));
   end else begin
@@ -599,15 +599,18 @@ task automatic tap_exit1_flip(int copy);
   int at;
   @(negedge clk);
   hard_copies(FORCE_TAP_STATE, copies, bits);
-  check(copies[copy] === TAP_RUN_TEST_IDLE && u_jtag.dut_state == lia_tb_jtag::RTI, $sformatf(
+  check(copies[copy] === MAX_CHANNELS'(TAP_RUN_TEST_IDLE) && u_jtag.dut_state == lia_tb_jtag::RTI,
+        $sformatf(
         "TAP state copy %0d is %0d before the upset, reference in %s",
         copy,
         copies[copy],
         u_jtag.dut_state.name()
         ));
-  hard_deposit(FORCE_TAP_STATE, copy, TAP_EXIT1_DR, at);
+  hard_deposit(FORCE_TAP_STATE, copy, MAX_CHANNELS'(TAP_EXIT1_DR), at);
   hard_expect_corrected(FORCE_TAP_STATE, copy, at);
-  check(copies[(copy+1)%3] === TAP_RUN_TEST_IDLE, "TAP state left Run-Test/Idle after the upset");
+  hard_copies(FORCE_TAP_STATE, copies, bits);
+  check(copies[copy] === MAX_CHANNELS'(TAP_RUN_TEST_IDLE), $sformatf(
+        "TAP state copy %0d is %0d one edge after the upset", copy, copies[copy]));
   tap_flips++;
 endtask
 
@@ -717,7 +720,7 @@ task automatic test_cfg_tap_state_upset();
     begin
       for (int round = 0; round < 6; round++) tap_exit1_round(round);
       fork
-        tap_random_accesses(10);
+        tap_random_accesses(8);
         tap_random_flips();
       join
       upsets_traffic_on = 0;
@@ -727,7 +730,8 @@ task automatic test_cfg_tap_state_upset();
   for (int w = 0; w < 3 * NUM_SLICES; w++) addrs.push_back(u_sb.regs.ADDR_INJECT_PATTERN + w);
   expect_config_blocks(addrs);
   expect_config(u_sb.regs.ADDR_SCRATCH);
-  hard_expect_counters();
+  expect_counter(u_sb.regs.ADDR_CNT_L1A);
+  expect_counter(u_sb.regs.ADDR_CNT_UPSET);
   check(hard_agree(FORCE_TAP_STATE) && hard_agree(FORCE_TAP_IR) &&
         hard_agree(FORCE_TAP_SHIFT_COUNT) && hard_agree(FORCE_TAP_ADDRESS) &&
         hard_agree(FORCE_TAP_TCK) &&

@@ -264,8 +264,8 @@ Fast-control and configuration tests
        to Exit1-DR with TCK low or high, six times. The next access is a further WRITE_INC word or a
        block read, and the words written, the word after them and SCRATCH read back as the model
        holds them. Then random accesses under single-bit upsets of one copy of the state, instruction,
-       shift count and address every 3 to 50 cycles. Every read equals the model and each copy agrees
-       one edge after its upset.
+       shift count, address and TCK edge detector every 3 to 50 cycles. Every read equals the model
+       and each copy agrees one edge after its upset.
    * - ``input_automask_upset``
      - Automatic masking with a threshold of 5 and a window of 32 BX. The count of about 30 quiet
        channels set to 4 (one bit from zero) in successive cycles around the capture of a single edge,

@@ -163,4 +163,5 @@ include tools/pnr.mk
 .PHONY: mutants
 mutants:
 	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/mutants/run.py --build $(abspath $(BUILD))/mutants \
-	  --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) $(TB_BLOCKS) --reference $(abspath $(BUILD))/test/times.tsv
+	  --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) $(TB_BLOCKS) --reference $(abspath $(BUILD))/test/times.tsv \
+	  --write-order $(abspath $(BUILD))/mutants/kill_order.tsv

@@ -8,6 +8,7 @@ reaches its wall-clock limit, kills nothing.
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
 import shutil
@@ -24,6 +25,13 @@ TEST_LINE = re.compile(r"^TEST \S+ (PASSED|FAILED)", re.M)
 TIMED_OUT = "wall-clock limit of"
 FOLLOWERS = 2
 FOLLOWER_PRIORITY = 1e9
+ORDER_HEADER = """\
+# The run that first killed each mutant in the last full make mutants, written by dv/mutants/run.py into
+# build/mutants/kill_order.tsv and copied here. A row starts with its recorded run, then runs the rest of
+# its list in order. A row that is missing, or whose mutant or test list has changed since, keeps its
+# list order, so the table changes only the order of the runs, never which runs a row makes.
+# <id><TAB>row digest<TAB>run
+"""
 
 
 def read_table(path):
@@ -98,6 +106,41 @@ def select_runs(row, runs):
     return selected
 
 
+def row_digest(row):
+    text = "\t".join(row.get(field, "") for field in ("unit", "file", "old", "new", "test"))
+    return hashlib.sha256(text.encode()).hexdigest()[:16]
+
+
+def read_order(path):
+    order = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if line.startswith("#") or len(fields) != 3:
+                    continue
+                order[fields[0]] = (fields[1], fields[2])
+    return order
+
+
+def killer_first(row, selected, order):
+    """The row's runs with its recorded killer moved to the front, when the record is of this row."""
+    digest, key = order.get(row["id"], ("", ""))
+    if digest != row_digest(row):
+        return selected, False
+    for index, run in enumerate(selected):
+        if run_key(*run) == key:
+            return [run] + selected[:index] + selected[index + 1:], True
+    return selected, False
+
+
+def write_order(path, order):
+    with open(path, "w") as handle:
+        handle.write(ORDER_HEADER)
+        for ident in sorted(order):
+            handle.write("\t".join([ident, *order[ident]]) + "\n")
+
+
 def describe(run):
     return f"{run[0]} {run[1]}.s{run[2]}"
 
@@ -118,6 +161,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--durations", default=DURATIONS, help="measured run times, to start the longest first")
     parser.add_argument("--reference", default="", help="times.tsv of a make test run on the same sources")
+    parser.add_argument("--order", default="dv/mutants/kill_order.tsv", help="recorded first killer of each row")
+    parser.add_argument("--write-order", default="", help="where to write the first killers of this run")
     options = parser.parse_args()
     options.block = options.block or ["anode=rtl/lia_alct.f:", "cathode=rtl/lia_clct.f:clct_"]
 
@@ -145,6 +190,8 @@ def main():
         if sum(1 for ident in waivers if block_of.get(ident) == block) > 2:
             sys.exit(f"at most two {block} mutants may be waived")
     durations = read_durations(options.durations, 1)
+    order = read_order(options.order)
+    reordered = 0
 
     # Runs that passed in make test on these very sources need no second run on an unmutated copy.
     digest = source_digest(root)
@@ -155,6 +202,7 @@ def main():
     selected_of = {}
     outcomes = {}
     killers = {}
+    first_killer = {}
     checks = {}
     pending = {}
     pristine = os.path.join(build, "unmutated")
@@ -174,6 +222,7 @@ def main():
                 return
             key = (*run[:3], tuple(run[3]))
             killers.setdefault(key, []).append(ident)
+            first_killer[ident] = run
             if key in checks or run_key(*run) in reference:
                 return
             job = pool.submit(durations.get(run_key(*run)), run_in, pristine, template, filelists, duts, key,
@@ -190,7 +239,8 @@ def main():
             if copy is None:
                 settle(ident, "line gone", row["test"], None)
                 continue
-            selected_of[ident] = select_runs(row, runs)
+            selected_of[ident], moved = killer_first(row, select_runs(row, runs), order)
+            reordered += moved
             if not selected_of[ident]:
                 settle(ident, "no test", row["test"], None)
                 continue
@@ -233,7 +283,16 @@ def main():
     reused = sum(1 for run in killers if run not in checks)
     print(f"{len(checks)} killing runs checked on the unmutated copy, {reused} taken from make test "
           f"on the same sources")
-    print(f"{len(rows)} rows in {time.time() - started:.0f}s on {options.jobs} jobs")
+    print(f"{len(rows)} rows in {time.time() - started:.0f}s on {options.jobs} jobs, "
+          f"{reordered} starting with their recorded killer from {options.order}")
+    if options.write_order:
+        # rows outside this run keep their entries, rows in it get the killer of this run or none
+        recorded = {ident: entry for ident, entry in order.items() if ident not in {r["id"] for r in rows}}
+        for row in rows:
+            run = first_killer.get(row["id"])
+            if run is not None and results.get(row["id"]) == "killed":
+                recorded[row["id"]] = (row_digest(row), run_key(*run))
+        write_order(options.write_order, recorded)
 
     killed = sum(1 for s in results.values() if s == "killed")
     survivors = [i for i, s in results.items() if s == "survived"]

@@ -9,6 +9,7 @@ import glob
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -50,6 +51,8 @@ BUILD_OPTIONS = [
     "-MAKEFLAGS",
     "OPT_FAST=-O1",
 ]
+# the Verilator runtime, the same in every build, is compiled once through ccache when it is installed
+OBJCACHE = ["-MAKEFLAGS", "OBJCACHE=" + os.path.join(os.path.dirname(os.path.abspath(__file__)), "objcache.sh")]
 
 
 class Exclusion:
@@ -161,6 +164,7 @@ def build_one(root, build, variant, jobs, timeout):
     command = (
         ["verilator"]
         + BUILD_OPTIONS
+        + (OBJCACHE if shutil.which("ccache") else [])
         + list(defines)
         + ["-F", filelist, "--top-module", top, "--Mdir", folder, "-o", f"V{top}", "-j", str(jobs)]
     )
@@ -639,6 +643,8 @@ def main():
         known = read_known(options.known)
 
         durations = read_durations(options.durations, 2)
+        os.environ["CCACHE_DIR"] = os.path.join(build, "ccache")
+        print("runtime objects " + ("shared through ccache" if shutil.which("ccache") else "built in every build"))
         data_files = build_and_run(root, build, runs, filelists, known, options.jobs, options.build_timeout,
                                    options.timeout, durations, problems, times)
         if not data_files:

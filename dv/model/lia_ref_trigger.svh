@@ -233,11 +233,16 @@ class lia_ref_trigger;
     edge_accumulator = '0;
     qualified_accumulator = '0;
 
-    if (cfg.cfg.automask_enable && raw_edges[bx] != '0) begin
+    // counting goes on while detection is off, and an edge masks when it brings the count to the
+    // threshold
+    if (raw_edges[bx] != '0) begin
       for (int c = 0; c < num_channels(); c++) begin
-        if (raw_edges[bx][c] && hot_count[c] < 63) hot_count[c]++;
-        if (cfg.cfg.hot_threshold != 0 && hot_count[c] >= int'(cfg.cfg.hot_threshold))
-          automask_bits[c] = 1'b1;
+        if (raw_edges[bx][c] && hot_count[c] < 63) begin
+          hot_count[c]++;
+          if (cfg.cfg.automask_enable && cfg.cfg.hot_threshold != 0
+              && hot_count[c] == int'(cfg.cfg.hot_threshold))
+            automask_bits[c] = 1'b1;
+        end
       end
     end
 

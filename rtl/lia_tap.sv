@@ -80,6 +80,10 @@ module lia_tap
     return (code == TAP_IR_WRITE_INC) || (code == TAP_IR_READ_INC);
   endfunction
 
+  function automatic logic majority(logic [2:0] votes);
+    return (votes[0] && votes[1]) || (votes[1] && votes[2]) || (votes[0] && votes[2]);
+  endfunction
+
   function automatic int data_length(logic [TAP_IR_LENGTH-1:0] code);
     if (code == TAP_IR_IDCODE || is_write(code) || is_read(code)) begin
       return TAP_DATA_LENGTH;
@@ -90,6 +94,14 @@ module lia_tap
     end
   endfunction
 
+  typedef struct packed {
+    logic trst_n;
+    logic tdi;
+    logic tms;
+    logic tck;
+  } pins_t;
+
+  pins_t [2:0] pin_samples;
   logic tck;
   logic tms;
   logic tdi;
@@ -102,7 +114,10 @@ module lia_tap
   tap_state_e state;
   tap_state_e state_nxt;
   logic [TAP_IR_LENGTH-1:0] ir;
-  logic [TAP_IR_LENGTH-1:0] ir_shift_r;
+  // only bit 0 of the vote is read, by tdo
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TAP_IR_LENGTH-1:0] ir_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [TAP_DATA_LENGTH-1:0] dr_shift_r;
   logic [TAP_DATA_LENGTH-1:0] dr_shift_nxt;
   logic [COUNT_W-1:0] shift_count;
@@ -125,12 +140,16 @@ module lia_tap
 
   // each copy's own view, taken from its own vote
   logic [2:0] tck_copies;
+  logic [2:0] tck_nxt_copies;
   logic [2:0][3:0] state_copies;
   logic [2:0] state_load;
   logic [2:0][3:0] state_nxt_copies;
   logic [2:0][TAP_IR_LENGTH-1:0] ir_copies;
   logic [2:0] ir_load;
   logic [2:0][TAP_IR_LENGTH-1:0] ir_nxt_copies;
+  logic [2:0][TAP_IR_LENGTH-1:0] ir_shift_copies;
+  logic [2:0] ir_shift_load;
+  logic [2:0][TAP_IR_LENGTH-1:0] ir_shift_nxt_copies;
   logic [2:0][COUNT_W-1:0] count_copies;
   logic [2:0] count_load;
   logic [2:0][COUNT_W-1:0] count_nxt_copies;
@@ -139,19 +158,32 @@ module lia_tap
   logic [2:0][15:0] address_nxt_copies;
   logic [2:0] wr_req_nxt_copies;
 
-  // pins
-  lia_sync #(
-      .WIDTH(4)
-  ) u_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_async({i_trst_n, i_tdi, i_tms, i_tck}),
-      .o_sync ({trst_n, tdi, tms, tck})
-  );
+  // One synchronizer per copy, kept as separate instances so that synthesis cannot join their
+  // flops. With a single synchronizer one upset of tms or trst_n would step all three copies the
+  // same wrong way.
+  for (genvar k = 0; k < 3; k++) begin : g_sync_copy
+    (* keep_hierarchy = "yes" *)
+    lia_sync #(
+        .WIDTH($bits(pins_t))
+    ) u_sync (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_async({i_trst_n, i_tdi, i_tms, i_tck}),
+        .o_sync (pin_samples[k])
+    );
+  end
+
+  // voted pins for the single logic
+  assign tck = majority({pin_samples[2].tck, pin_samples[1].tck, pin_samples[0].tck});
+  assign tms = majority({pin_samples[2].tms, pin_samples[1].tms, pin_samples[0].tms});
+  assign tdi = majority({pin_samples[2].tdi, pin_samples[1].tdi, pin_samples[0].tdi});
+  assign trst_n = majority({pin_samples[2].trst_n, pin_samples[1].trst_n, pin_samples[0].trst_n});
 
   // The state that persists between accesses and decides whether and where a write commits is
-  // triplicated, with the tck edge detector. Each copy steps on its own edges and from its own
-  // votes, so one upset or transient reaches one copy and is outvoted and rewritten next cycle.
+  // triplicated, with the tck edge detector and the instruction shift register. Each copy steps on
+  // the pins of its own synchronizer and from its own votes, so the copies together follow the
+  // majority of the three samples, and one upset or transient reaches one copy and is outvoted and
+  // rewritten next cycle.
   /* verilator lint_off PINCONNECTEMPTY */
   lia_tmr_reg #(
       .WIDTH(1),
@@ -160,7 +192,7 @@ module lia_tap
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_load('1),
-      .i_d({3{tck}}),
+      .i_d(tck_nxt_copies),
       .o_q(tck_r),
       .o_vote(tck_copies),
       .o_mismatch()
@@ -193,6 +225,19 @@ module lia_tap
   );
 
   lia_tmr_reg #(
+      .WIDTH(TAP_IR_LENGTH),
+      .RESET_VALUE('0)
+  ) u_ir_shift (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(ir_shift_load),
+      .i_d(ir_shift_nxt_copies),
+      .o_q(ir_shift),
+      .o_vote(ir_shift_copies),
+      .o_mismatch()
+  );
+
+  lia_tmr_reg #(
       .WIDTH(COUNT_W),
       .RESET_VALUE('0)
   ) u_shift_count (
@@ -220,8 +265,10 @@ module lia_tap
   /* verilator lint_on PINCONNECTEMPTY */
 
   for (genvar k = 0; k < 3; k++) begin : g_copy
+    pins_t own_pins;
     tap_state_e own_state;
     logic [TAP_IR_LENGTH-1:0] own_ir;
+    logic [TAP_IR_LENGTH-1:0] own_ir_shift;
     logic [COUNT_W-1:0] own_count;
     logic [15:0] own_address;
     logic own_rise;
@@ -237,8 +284,10 @@ module lia_tap
     logic ir_update;
     logic dr_update_own;
 
+    assign own_pins = pin_samples[k];
     assign own_state = tap_state_e'(state_copies[k]);
     assign own_ir = ir_copies[k];
+    assign own_ir_shift = ir_shift_copies[k];
     assign own_count = count_copies[k];
     assign own_address = address_copies[k];
     assign own_write = is_write(own_ir);
@@ -246,25 +295,47 @@ module lia_tap
     assign own_increment = is_increment(own_ir);
 
     // edges
-    assign own_rise = tck && !tck_copies[k] && trst_n;
-    assign own_fall = !tck && tck_copies[k] && trst_n;
+    assign tck_nxt_copies[k] = own_pins.tck;
+    assign own_rise = own_pins.tck && !tck_copies[k] && own_pins.trst_n;
+    assign own_fall = !own_pins.tck && tck_copies[k] && own_pins.trst_n;
 
     // controller
-    assign state_load[k] = !trst_n || own_rise;
-    assign state_nxt_copies[k] = trst_n ? next_state(own_state, tms) : TEST_LOGIC_RESET;
+    assign state_load[k] = !own_pins.trst_n || own_rise;
+
+    always_comb begin
+      if (!own_pins.trst_n) begin
+        state_nxt_copies[k] = TEST_LOGIC_RESET;
+      end else begin
+        state_nxt_copies[k] = next_state(own_state, own_pins.tms);
+      end
+    end
 
     // count since capture
     assign capture = (own_state == CAPTURE_IR) || (own_state == CAPTURE_DR);
     assign shift = (own_state == SHIFT_IR || own_state == SHIFT_DR) && int'(own_count) < COUNT_MAX;
-    assign count_load[k] = !trst_n || (own_rise && (capture || shift));
-    assign count_nxt_copies[k] = (!trst_n || capture) ? '0 : own_count + COUNT_W'(1'b1);
+    assign count_load[k] = !own_pins.trst_n || (own_rise && (capture || shift));
+    assign count_nxt_copies[k] = (!own_pins.trst_n || capture) ? '0 : own_count + COUNT_W'(1'b1);
+
+    // instruction shift register, reloaded at every capture
+    assign ir_shift_load[k] = !own_pins.trst_n
+        || (own_rise && (own_state == CAPTURE_IR || own_state == SHIFT_IR));
+
+    always_comb begin
+      if (!own_pins.trst_n) begin
+        ir_shift_nxt_copies[k] = '0;
+      end else if (own_state == CAPTURE_IR) begin
+        ir_shift_nxt_copies[k] = TAP_IR_CAPTURE;
+      end else begin
+        ir_shift_nxt_copies[k] = {own_pins.tdi, own_ir_shift[TAP_IR_LENGTH-1:1]};
+      end
+    end
 
     // instruction, updated on the falling edge in update-ir
     assign ir_commit = int'(own_count) >= TAP_IR_LENGTH;
     assign ir_update = own_fall && (own_state == UPDATE_IR) && ir_commit;
-    assign ir_reset = !trst_n || (own_state == TEST_LOGIC_RESET);
+    assign ir_reset = !own_pins.trst_n || (own_state == TEST_LOGIC_RESET);
     assign ir_load[k] = ir_reset || ir_update;
-    assign ir_nxt_copies[k] = ir_reset ? TAP_IR_IDCODE : ir_shift_r;
+    assign ir_nxt_copies[k] = ir_reset ? TAP_IR_IDCODE : own_ir_shift;
 
     // address, and this copy's write request
     assign dr_commit = int'(own_count) >= data_length(own_ir);
@@ -311,18 +382,11 @@ module lia_tap
     end
   end
 
-  // shift registers, reloaded at every capture
+  // data shift register, reloaded at every capture
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !trst_n) begin
-      ir_shift_r <= '0;
       dr_shift_r <= '0;
     end else if (rise) begin
-      if (state == CAPTURE_IR) begin
-        ir_shift_r <= TAP_IR_CAPTURE;
-      end
-      if (state == SHIFT_IR) begin
-        ir_shift_r <= {tdi, ir_shift_r[TAP_IR_LENGTH-1:1]};
-      end
       if (state == CAPTURE_DR) begin
         if (sel_idcode) begin
           dr_shift_r <= IDCODE;
@@ -397,7 +461,7 @@ module lia_tap
       if (state == SHIFT_DR) begin
         tdo_r <= dr_shift_r[0];
       end else if (state == SHIFT_IR) begin
-        tdo_r <= ir_shift_r[0];
+        tdo_r <= ir_shift[0];
       end else begin
         tdo_r <= 1'b0;
       end

@@ -1,4 +1,5 @@
 `verilator_config
 
-// the triplication and strobe filter harnesses force one copy between clock edges to model an upset
+// the triplication, strobe filter and TAP harnesses force one copy between clock edges to model an upset
 lint_off -rule MULTIDRIVEN -file "*/rtl/lia_tmr_copy.sv" -match "*copy_r*"
+lint_off -rule MULTIDRIVEN -file "*/rtl/lia_sync.sv" -match "*_r*"

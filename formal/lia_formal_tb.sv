@@ -15,6 +15,9 @@ module lia_formal_tb;
   int           lost;
   int           writes;
   int           tap_upsets;
+  int           tap_odd_samples;
+  int           tap_odd_edges;
+  logic [  2:0] tap_copy_edges;
   int           small_full;
   int           small_lost;
   int           small_drained;
@@ -31,7 +34,16 @@ module lia_formal_tb;
   always @(posedge clk) begin
     upsets <= upsets + int'(rst_n && !u_tmr_reg.all_equal);
     tap_upsets <= tap_upsets + int'(rst_n && |u_tap.upset_seen);
+    tap_odd_samples <= tap_odd_samples + int'(rst_n && |u_tap.pin_odd);
+    tap_odd_edges <= tap_odd_edges + int'(rst_n && tap_copy_edges != '0);
   end
+
+  // tap copies that see a tck edge the vote does not see, or miss one it sees
+  assign tap_copy_edges = {
+    u_tap.u_dut.g_copy[2].own_rise != u_tap.rise || u_tap.u_dut.g_copy[2].own_fall != u_tap.fall,
+    u_tap.u_dut.g_copy[1].own_rise != u_tap.rise || u_tap.u_dut.g_copy[1].own_fall != u_tap.fall,
+    u_tap.u_dut.g_copy[0].own_rise != u_tap.rise || u_tap.u_dut.g_copy[0].own_fall != u_tap.fall
+  };
 
   // decoder outputs hold between steps, so each hit is counted at the step after it
   always @(posedge clk) begin
@@ -74,6 +86,8 @@ module lia_formal_tb;
     lost = 0;
     writes = 0;
     tap_upsets = 0;
+    tap_odd_samples = 0;
+    tap_odd_edges = 0;
     small_full = 0;
     small_lost = 0;
     small_drained = 0;
@@ -104,6 +118,8 @@ module lia_formal_tb;
              upsets, strobes, words);
     $display("formal harnesses: %0d lost l1a, %0d tap data register updates, %0d tap upsets", lost,
              writes, tap_upsets);
+    $display("tap: %0d samples of one differing synchronizer, %0d edges seen by one copy only",
+             tap_odd_samples, tap_odd_edges);
     $display("strobe filter: %0d upsets of one copy, %0d samples of one differing synchronizer",
              strobe_upsets, odd_samples);
     $display("small queue: %0d cycles full, %0d lost l1a, drained %0d times after a loss",
@@ -114,7 +130,8 @@ module lia_formal_tb;
              input_releases[0], input_releases[1], input_releases[2], input_releases[3]);
     $display("cathode input: %0d hits, %0d triads of a disabled cfeb", input_hits, input_disabled);
     quiet = upsets == 0 || strobes == 0 || strobe_upsets == 0 || odd_samples == 0 || words == 0
-        || lost == 0 || writes == 0 || tap_upsets == 0
+        || lost == 0 || writes == 0 || tap_upsets == 0 || tap_odd_samples == 0
+        || tap_odd_edges == 0
         || small_full == 0 || small_lost == 0 || small_drained == 0 || triad_hits == 0
         || triad_holds == 0 || validations == 0 || skips == 0 || input_releases[0] == 0
         || input_releases[1] == 0 || input_releases[2] == 0 || input_releases[3] == 0

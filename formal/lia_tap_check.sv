@@ -104,45 +104,146 @@ module lia_tap_check
       .i_rd_data(i_stim[63:32])
   );
 
-  // One copy of one register is upset in a cycle at most: register target / 3, copy target % 3, in
-  // the order tck, state, instruction, shift count, address.
-  localparam int UPSET_TARGETS = 15;
-  localparam int UPSET_REGISTERS = 5;
+  // One copy of one register or of the pin synchronizers is forced in a cycle at most. Targets 0 to
+  // 17 are register target / 3, copy target % 3, in the order tck, state, instruction, shift count,
+  // address and instruction shift register. Targets 18 to 20 are synchronizer copies 0 to 2.
+  localparam int UPSET_REGISTERS = 6;
+  localparam int SYNC_TARGET = 3 * UPSET_REGISTERS;
+  localparam int UPSET_TARGETS = SYNC_TARGET + 3;
+  localparam int TCK_REGISTER = 0;
+  localparam int STATE_REGISTER = 1;
+  localparam int IR_REGISTER = 2;
+  localparam int COUNT_REGISTER = 3;
+  localparam int ADDRESS_REGISTER = 4;
+  localparam int IR_SHIFT_REGISTER = 5;
 
-  logic [3:0] upset_target;
+  logic [4:0] upset_target;
   logic upset;
+  logic upset_sync;
+  logic [1:0] sync_forced_r;
   logic [15:0] upset_value;
 
-  assign upset_target = i_stim[67:64];
-  assign upset = i_rst_n && (upset_target < 4'(UPSET_TARGETS)) && (i_stim[70:68] == '0);
+  // A forced synchronizer feeds its copy of the registers for up to two cycles, so no other force
+  // comes in the two cycles after it. Two differing copies would be a second upset.
+  assign upset_target = i_stim[68:64];
+  assign upset = i_rst_n && (upset_target < 5'(UPSET_TARGETS)) && (i_stim[71:69] == '0)
+      && (sync_forced_r == '0);
+  assign upset_sync = upset && (upset_target >= 5'(SYNC_TARGET));
   assign upset_value = i_stim[95:80];
 
-  // copies that agree and copies of which two at least agree, per register
-  logic [UPSET_REGISTERS-1:0] agree;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sync_forced_r <= '0;
+    end else begin
+      sync_forced_r <= {sync_forced_r[0], upset_sync};
+    end
+  end
+
+  // copies a, b, c as 0, 1, 2
+  logic [2:0] tck_copy;
+  logic [2:0][3:0] state_copy;
+  logic [2:0][LIA_IR_LENGTH-1:0] ir_copy;
+  logic [2:0][COUNT_W-1:0] count_copy;
+  logic [2:0][15:0] address_copy;
+  logic [2:0][LIA_IR_LENGTH-1:0] ir_shift_copy;
+  logic [2:0] wr_req_copy;
+  logic [2:0][3:0] pin_copy;
+
+  assign tck_copy = {
+    u_dut.u_tck.u_copy_c.copy_r, u_dut.u_tck.u_copy_b.copy_r, u_dut.u_tck.u_copy_a.copy_r
+  };
+  assign state_copy = {
+    u_dut.u_state.u_copy_c.copy_r, u_dut.u_state.u_copy_b.copy_r, u_dut.u_state.u_copy_a.copy_r
+  };
+  assign ir_copy = {
+    u_dut.u_ir.u_copy_c.copy_r, u_dut.u_ir.u_copy_b.copy_r, u_dut.u_ir.u_copy_a.copy_r
+  };
+  assign count_copy = {
+    u_dut.u_shift_count.u_copy_c.copy_r,
+    u_dut.u_shift_count.u_copy_b.copy_r,
+    u_dut.u_shift_count.u_copy_a.copy_r
+  };
+  assign address_copy = {
+    u_dut.u_address.u_copy_c.copy_r,
+    u_dut.u_address.u_copy_b.copy_r,
+    u_dut.u_address.u_copy_a.copy_r
+  };
+  assign ir_shift_copy = {
+    u_dut.u_ir_shift.u_copy_c.copy_r,
+    u_dut.u_ir_shift.u_copy_b.copy_r,
+    u_dut.u_ir_shift.u_copy_a.copy_r
+  };
+  assign wr_req_copy = {
+    u_dut.u_wr_req.u_copy_c.copy_r, u_dut.u_wr_req.u_copy_b.copy_r, u_dut.u_wr_req.u_copy_a.copy_r
+  };
+  assign pin_copy = {
+    u_dut.g_sync_copy[2].u_sync.sync_r,
+    u_dut.g_sync_copy[1].u_sync.sync_r,
+    u_dut.g_sync_copy[0].u_sync.sync_r
+  };
+
+  // copies that differ from the other two, and registers of which two copies at least agree
+  logic [UPSET_REGISTERS-1:0][2:0] odd;
   logic [UPSET_REGISTERS-1:0] majority;
 
-  assign agree[0] = (u_dut.u_tck.u_copy_a.copy_r == u_dut.u_tck.u_copy_b.copy_r) && (u_dut.u_tck.u_copy_b.copy_r == u_dut.u_tck.u_copy_c.copy_r);
-  assign agree[1] = (u_dut.u_state.u_copy_a.copy_r == u_dut.u_state.u_copy_b.copy_r) && (u_dut.u_state.u_copy_b.copy_r == u_dut.u_state.u_copy_c.copy_r);
-  assign agree[2] = (u_dut.u_ir.u_copy_a.copy_r == u_dut.u_ir.u_copy_b.copy_r) && (u_dut.u_ir.u_copy_b.copy_r == u_dut.u_ir.u_copy_c.copy_r);
-  assign agree[3] = (u_dut.u_shift_count.u_copy_a.copy_r == u_dut.u_shift_count.u_copy_b.copy_r) && (u_dut.u_shift_count.u_copy_b.copy_r == u_dut.u_shift_count.u_copy_c.copy_r);
-  assign agree[4] = (u_dut.u_address.u_copy_a.copy_r == u_dut.u_address.u_copy_b.copy_r) && (u_dut.u_address.u_copy_b.copy_r == u_dut.u_address.u_copy_c.copy_r);
-  assign majority[0] = (u_dut.u_tck.u_copy_a.copy_r == u_dut.u_tck.u_copy_b.copy_r) || (u_dut.u_tck.u_copy_b.copy_r == u_dut.u_tck.u_copy_c.copy_r) || (u_dut.u_tck.u_copy_a.copy_r == u_dut.u_tck.u_copy_c.copy_r);
-  assign majority[1] = (u_dut.u_state.u_copy_a.copy_r == u_dut.u_state.u_copy_b.copy_r) || (u_dut.u_state.u_copy_b.copy_r == u_dut.u_state.u_copy_c.copy_r) || (u_dut.u_state.u_copy_a.copy_r == u_dut.u_state.u_copy_c.copy_r);
-  assign majority[2] = (u_dut.u_ir.u_copy_a.copy_r == u_dut.u_ir.u_copy_b.copy_r) || (u_dut.u_ir.u_copy_b.copy_r == u_dut.u_ir.u_copy_c.copy_r) || (u_dut.u_ir.u_copy_a.copy_r == u_dut.u_ir.u_copy_c.copy_r);
-  assign majority[3] = (u_dut.u_shift_count.u_copy_a.copy_r == u_dut.u_shift_count.u_copy_b.copy_r) || (u_dut.u_shift_count.u_copy_b.copy_r == u_dut.u_shift_count.u_copy_c.copy_r) || (u_dut.u_shift_count.u_copy_a.copy_r == u_dut.u_shift_count.u_copy_c.copy_r);
-  assign majority[4] = (u_dut.u_address.u_copy_a.copy_r == u_dut.u_address.u_copy_b.copy_r) || (u_dut.u_address.u_copy_b.copy_r == u_dut.u_address.u_copy_c.copy_r) || (u_dut.u_address.u_copy_a.copy_r == u_dut.u_address.u_copy_c.copy_r);
+  for (genvar k = 0; k < 3; k++) begin : g_odd
+    assign odd[TCK_REGISTER][k] = (tck_copy[k] != tck_copy[(k+1)%3])
+        && (tck_copy[k] != tck_copy[(k+2)%3]);
+    assign odd[STATE_REGISTER][k] = (state_copy[k] != state_copy[(k+1)%3])
+        && (state_copy[k] != state_copy[(k+2)%3]);
+    assign odd[IR_REGISTER][k] = (ir_copy[k] != ir_copy[(k+1)%3])
+        && (ir_copy[k] != ir_copy[(k+2)%3]);
+    assign odd[COUNT_REGISTER][k] = (count_copy[k] != count_copy[(k+1)%3])
+        && (count_copy[k] != count_copy[(k+2)%3]);
+    assign odd[ADDRESS_REGISTER][k] = (address_copy[k] != address_copy[(k+1)%3])
+        && (address_copy[k] != address_copy[(k+2)%3]);
+    assign odd[IR_SHIFT_REGISTER][k] = (ir_shift_copy[k] != ir_shift_copy[(k+1)%3])
+        && (ir_shift_copy[k] != ir_shift_copy[(k+2)%3]);
+  end
+
+  assign majority[TCK_REGISTER] = (tck_copy[0] == tck_copy[1]) || (tck_copy[1] == tck_copy[2])
+      || (tck_copy[0] == tck_copy[2]);
+  assign majority[STATE_REGISTER] = (state_copy[0] == state_copy[1])
+      || (state_copy[1] == state_copy[2]) || (state_copy[0] == state_copy[2]);
+  assign majority[IR_REGISTER] = (ir_copy[0] == ir_copy[1]) || (ir_copy[1] == ir_copy[2])
+      || (ir_copy[0] == ir_copy[2]);
+  assign majority[COUNT_REGISTER] = (count_copy[0] == count_copy[1])
+      || (count_copy[1] == count_copy[2]) || (count_copy[0] == count_copy[2]);
+  assign majority[ADDRESS_REGISTER] = (address_copy[0] == address_copy[1])
+      || (address_copy[1] == address_copy[2]) || (address_copy[0] == address_copy[2]);
+  assign majority[IR_SHIFT_REGISTER] = (ir_shift_copy[0] == ir_shift_copy[1])
+      || (ir_shift_copy[1] == ir_shift_copy[2]) || (ir_shift_copy[0] == ir_shift_copy[2]);
+
   // pins as the controller sees them
   logic rise;
   logic fall;
   logic tms;
   logic tdi;
   logic tap_reset;
+  logic [3:0] pins;
 
   assign rise = u_dut.rise;
   assign fall = u_dut.fall;
   assign tms = u_dut.tms;
   assign tdi = u_dut.tdi;
   assign tap_reset = !i_rst_n || !u_dut.trst_n;
+  assign pins = {u_dut.trst_n, u_dut.tdi, u_dut.tms, u_dut.tck};
+
+  // synchronizer copies whose sample differs from the vote, now and at the last edge
+  logic [2:0] pin_odd;
+  logic [2:0] pin_odd_r;
+
+  for (genvar k = 0; k < 3; k++) begin : g_pin_odd
+    assign pin_odd[k] = (pin_copy[k] != pins);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pin_odd_r <= '0;
+    end else begin
+      pin_odd_r <= pin_odd;
+    end
+  end
 
   // reference controller of IEEE 1149.1
   function automatic logic [3:0] next_state(logic [3:0] state, logic tms_bit);
@@ -257,11 +358,12 @@ module lia_tap_check
     end
   end
 
-  logic wr_req_agree;
+  // write request copies, of which a copy fed a differing sample at the last edge may differ
+  logic [2:0] wr_req_expected;
+  logic wr_req_voted;
 
-  assign wr_req_agree = (u_dut.u_wr_req.u_copy_a.copy_r == ref_wr_req_r)
-      && (u_dut.u_wr_req.u_copy_b.copy_r == ref_wr_req_r)
-      && (u_dut.u_wr_req.u_copy_c.copy_r == ref_wr_req_r);
+  assign wr_req_expected = {3{ref_wr_req_r}};
+  assign wr_req_voted = u_dut.wr_req;
 
   // The next values that the voted registers give, one step at a time. With at most one copy of each
   // register upset, every copy not upset at the last edge must hold them.
@@ -269,6 +371,7 @@ module lia_tap_check
   logic [LIA_IR_LENGTH-1:0] voted_ir;
   logic [COUNT_W-1:0] voted_count;
   logic [15:0] voted_address;
+  logic [LIA_IR_LENGTH-1:0] voted_ir_shift;
   logic voted_write;
   logic voted_increment;
   logic [COUNT_W-1:0] voted_length;
@@ -277,12 +380,14 @@ module lia_tap_check
   logic [LIA_IR_LENGTH-1:0] step_ir_r;
   logic [COUNT_W-1:0] step_count_r;
   logic [15:0] step_address_r;
+  logic [LIA_IR_LENGTH-1:0] step_ir_shift_r;
   logic step_wr_req_r;
 
   assign voted_state = u_dut.state;
   assign voted_ir = u_dut.ir;
   assign voted_count = u_dut.shift_count;
   assign voted_address = u_dut.address;
+  assign voted_ir_shift = u_dut.ir_shift;
   assign voted_write = (voted_ir == LIA_IR_WRITE) || (voted_ir == LIA_IR_WRITE_INC);
   assign voted_increment = (voted_ir == LIA_IR_WRITE_INC) || (voted_ir == LIA_IR_READ_INC);
 
@@ -302,6 +407,7 @@ module lia_tap_check
       step_ir_r <= LIA_IR_IDCODE;
       step_count_r <= '0;
       step_address_r <= '0;
+      step_ir_shift_r <= '0;
       step_wr_req_r <= 1'b0;
     end else begin
       step_tck_r <= u_dut.tck;
@@ -309,11 +415,13 @@ module lia_tap_check
       step_ir_r <= voted_ir;
       step_count_r <= voted_count;
       step_address_r <= voted_address;
+      step_ir_shift_r <= voted_ir_shift;
       step_wr_req_r <= 1'b0;
       if (!u_dut.trst_n) begin
         step_state_r <= TEST_LOGIC_RESET;
         step_ir_r <= LIA_IR_IDCODE;
         step_count_r <= '0;
+        step_ir_shift_r <= '0;
       end else begin
         if (rise) begin
           step_state_r <= next_state(voted_state, tms);
@@ -326,11 +434,17 @@ module lia_tap_check
           if (voted_state == CAPTURE_DR && voted_increment && !voted_write) begin
             step_address_r <= voted_address + 16'd1;
           end
+          if (voted_state == CAPTURE_IR) begin
+            step_ir_shift_r <= LIA_IR_CAPTURE;
+          end
+          if (voted_state == SHIFT_IR) begin
+            step_ir_shift_r <= {tdi, voted_ir_shift[LIA_IR_LENGTH-1:1]};
+          end
         end
         if (voted_state == TEST_LOGIC_RESET) begin
           step_ir_r <= LIA_IR_IDCODE;
         end else if (fall && voted_state == UPDATE_IR && voted_count >= COUNT_W'(LIA_IR_LENGTH)) begin
-          step_ir_r <= u_dut.ir_shift_r;
+          step_ir_r <= voted_ir_shift;
         end
         if (fall && voted_state == UPDATE_DR && voted_count >= voted_length) begin
           if (voted_ir == LIA_IR_ADDRESS) begin
@@ -347,22 +461,33 @@ module lia_tap_check
     end
   end
 
-  logic [UPSET_REGISTERS-1:0] stepped;
-  logic wr_req_stepped;
+  // copies that hold the stepped value
+  logic [UPSET_REGISTERS-1:0][2:0] stepped;
 
-  assign stepped[0] = (u_dut.u_tck.u_copy_a.copy_r == step_tck_r) && (u_dut.u_tck.u_copy_b.copy_r == step_tck_r)
-      && (u_dut.u_tck.u_copy_c.copy_r == step_tck_r);
-  assign stepped[1] = (u_dut.u_state.u_copy_a.copy_r == step_state_r) && (u_dut.u_state.u_copy_b.copy_r == step_state_r)
-      && (u_dut.u_state.u_copy_c.copy_r == step_state_r);
-  assign stepped[2] = (u_dut.u_ir.u_copy_a.copy_r == step_ir_r) && (u_dut.u_ir.u_copy_b.copy_r == step_ir_r)
-      && (u_dut.u_ir.u_copy_c.copy_r == step_ir_r);
-  assign stepped[3] = (u_dut.u_shift_count.u_copy_a.copy_r == step_count_r) && (u_dut.u_shift_count.u_copy_b.copy_r == step_count_r)
-      && (u_dut.u_shift_count.u_copy_c.copy_r == step_count_r);
-  assign stepped[4] = (u_dut.u_address.u_copy_a.copy_r == step_address_r) && (u_dut.u_address.u_copy_b.copy_r == step_address_r)
-      && (u_dut.u_address.u_copy_c.copy_r == step_address_r);
-  assign wr_req_stepped = (u_dut.u_wr_req.u_copy_a.copy_r == step_wr_req_r)
-      && (u_dut.u_wr_req.u_copy_b.copy_r == step_wr_req_r)
-      && (u_dut.u_wr_req.u_copy_c.copy_r == step_wr_req_r);
+  for (genvar k = 0; k < 3; k++) begin : g_stepped
+    assign stepped[TCK_REGISTER][k] = (tck_copy[k] == step_tck_r);
+    assign stepped[STATE_REGISTER][k] = (state_copy[k] == step_state_r);
+    assign stepped[IR_REGISTER][k] = (ir_copy[k] == step_ir_r);
+    assign stepped[COUNT_REGISTER][k] = (count_copy[k] == step_count_r);
+    assign stepped[ADDRESS_REGISTER][k] = (address_copy[k] == step_address_r);
+    assign stepped[IR_SHIFT_REGISTER][k] = (ir_shift_copy[k] == step_ir_shift_r);
+  end
+
+  // Copies that may differ: a register copy forced at the last edge, and every copy of a
+  // synchronizer copy whose sample differed from the vote at the last edge.
+  logic [UPSET_TARGETS-1:0] upset_seen;
+  logic [2:0] sync_seen_r;
+  logic [UPSET_REGISTERS-1:0][2:0] excused;
+
+  assign excused = upset_seen[SYNC_TARGET-1:0] | {UPSET_REGISTERS{pin_odd_r}};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sync_seen_r <= '0;
+    end else begin
+      sync_seen_r <= upset_seen[UPSET_TARGETS-1:SYNC_TARGET];
+    end
+  end
 
 `ifdef FORMAL
   // the proof script gives the chosen copy a free value at the next edge
@@ -381,34 +506,44 @@ module lia_tap_check
   (* keep *)logic upset_address_a;
   (* keep *)logic upset_address_b;
   (* keep *)logic upset_address_c;
+  (* keep *)logic upset_ir_shift_a;
+  (* keep *)logic upset_ir_shift_b;
+  (* keep *)logic upset_ir_shift_c;
+  (* keep *)logic upset_sync_a;
+  (* keep *)logic upset_sync_b;
+  (* keep *)logic upset_sync_c;
 
-  assign upset_tck_a = upset && (upset_target == 4'd0);
-  assign upset_tck_b = upset && (upset_target == 4'd1);
-  assign upset_tck_c = upset && (upset_target == 4'd2);
-  assign upset_state_a = upset && (upset_target == 4'd3);
-  assign upset_state_b = upset && (upset_target == 4'd4);
-  assign upset_state_c = upset && (upset_target == 4'd5);
-  assign upset_ir_a = upset && (upset_target == 4'd6);
-  assign upset_ir_b = upset && (upset_target == 4'd7);
-  assign upset_ir_c = upset && (upset_target == 4'd8);
-  assign upset_count_a = upset && (upset_target == 4'd9);
-  assign upset_count_b = upset && (upset_target == 4'd10);
-  assign upset_count_c = upset && (upset_target == 4'd11);
-  assign upset_address_a = upset && (upset_target == 4'd12);
-  assign upset_address_b = upset && (upset_target == 4'd13);
-  assign upset_address_c = upset && (upset_target == 4'd14);
+  assign upset_tck_a = upset && (upset_target == 5'd0);
+  assign upset_tck_b = upset && (upset_target == 5'd1);
+  assign upset_tck_c = upset && (upset_target == 5'd2);
+  assign upset_state_a = upset && (upset_target == 5'd3);
+  assign upset_state_b = upset && (upset_target == 5'd4);
+  assign upset_state_c = upset && (upset_target == 5'd5);
+  assign upset_ir_a = upset && (upset_target == 5'd6);
+  assign upset_ir_b = upset && (upset_target == 5'd7);
+  assign upset_ir_c = upset && (upset_target == 5'd8);
+  assign upset_count_a = upset && (upset_target == 5'd9);
+  assign upset_count_b = upset && (upset_target == 5'd10);
+  assign upset_count_c = upset && (upset_target == 5'd11);
+  assign upset_address_a = upset && (upset_target == 5'd12);
+  assign upset_address_b = upset && (upset_target == 5'd13);
+  assign upset_address_c = upset && (upset_target == 5'd14);
+  assign upset_ir_shift_a = upset && (upset_target == 5'd15);
+  assign upset_ir_shift_b = upset && (upset_target == 5'd16);
+  assign upset_ir_shift_c = upset && (upset_target == 5'd17);
+  assign upset_sync_a = upset && (upset_target == 5'd18);
+  assign upset_sync_b = upset && (upset_target == 5'd19);
+  assign upset_sync_c = upset && (upset_target == 5'd20);
 
-  // registers upset at the last edge
-  logic [UPSET_REGISTERS-1:0] upset_seen;
+  // targets forced at the last edge
   logic started_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-    upset_seen[0] <= upset_tck_a || upset_tck_b || upset_tck_c;
-    upset_seen[1] <= upset_state_a || upset_state_b || upset_state_c;
-    upset_seen[2] <= upset_ir_a || upset_ir_b || upset_ir_c;
-    upset_seen[3] <= upset_count_a || upset_count_b || upset_count_c;
-    upset_seen[4] <= upset_address_a || upset_address_b || upset_address_c;
+    started_r  <= 1'b1;
+    upset_seen <= '0;
+    if (upset) begin
+      upset_seen[upset_target] <= 1'b1;
+    end
   end
 
   always_comb begin
@@ -426,90 +561,120 @@ module lia_tap_check
       end
       assert (u_dut.ir == ref_ir_r);
       assert (rd_addr == ref_address_r);
-      assert (wr_req == {3{ref_wr_req_r}});
+      assert (wr_req == wr_req_expected);
       if (|wr_req) begin
         assert (wr_addr == ref_wr_addr_r && wr_data == ref_wr_data_r);
       end
 `endif
 `ifdef TAP_UPSETS
       assert (majority == '1);
-      assert ((agree | upset_seen) == '1);
-      assert ((stepped | upset_seen) == '1);
-      assert (wr_req_stepped);
+      assert ((odd & ~excused) == '0);
+      assert ((pin_odd & ~(upset_seen[UPSET_TARGETS-1:SYNC_TARGET] | sync_seen_r)) == '0);
+      assert ((~stepped & ~excused) == '0);
+      assert (wr_req_voted == step_wr_req_r);
+      assert (((wr_req_copy ^ {3{step_wr_req_r}}) & ~pin_odd_r) == '0);
 `else
-      assert (agree == '1);
-      assert (wr_req_agree);
+      assert (odd == '0 && pin_odd == '0);
+      assert (wr_req_copy == wr_req_expected);
 `endif
     end
   end
 `else
   // the chosen copy takes a value half a cycle before the edge, as an upset would give it
-  logic [UPSET_REGISTERS-1:0] upset_seen;
-
   always @(negedge i_clk) begin
     upset_seen = '0;
     if (upset) begin
-      upset_seen[upset_target/3] = 1'b1;
+      upset_seen[upset_target] = 1'b1;
       case (upset_target)
-        4'd0: begin
+        5'd0: begin
           force u_dut.u_tck.u_copy_a.copy_r = upset_value[0];
           release u_dut.u_tck.u_copy_a.copy_r;
         end
-        4'd1: begin
+        5'd1: begin
           force u_dut.u_tck.u_copy_b.copy_r = upset_value[0];
           release u_dut.u_tck.u_copy_b.copy_r;
         end
-        4'd2: begin
+        5'd2: begin
           force u_dut.u_tck.u_copy_c.copy_r = upset_value[0];
           release u_dut.u_tck.u_copy_c.copy_r;
         end
-        4'd3: begin
+        5'd3: begin
           force u_dut.u_state.u_copy_a.copy_r = upset_value[3:0];
           release u_dut.u_state.u_copy_a.copy_r;
         end
-        4'd4: begin
+        5'd4: begin
           force u_dut.u_state.u_copy_b.copy_r = upset_value[3:0];
           release u_dut.u_state.u_copy_b.copy_r;
         end
-        4'd5: begin
+        5'd5: begin
           force u_dut.u_state.u_copy_c.copy_r = upset_value[3:0];
           release u_dut.u_state.u_copy_c.copy_r;
         end
-        4'd6: begin
+        5'd6: begin
           force u_dut.u_ir.u_copy_a.copy_r = upset_value[3:0];
           release u_dut.u_ir.u_copy_a.copy_r;
         end
-        4'd7: begin
+        5'd7: begin
           force u_dut.u_ir.u_copy_b.copy_r = upset_value[3:0];
           release u_dut.u_ir.u_copy_b.copy_r;
         end
-        4'd8: begin
+        5'd8: begin
           force u_dut.u_ir.u_copy_c.copy_r = upset_value[3:0];
           release u_dut.u_ir.u_copy_c.copy_r;
         end
-        4'd9: begin
+        5'd9: begin
           force u_dut.u_shift_count.u_copy_a.copy_r = upset_value[5:0];
           release u_dut.u_shift_count.u_copy_a.copy_r;
         end
-        4'd10: begin
+        5'd10: begin
           force u_dut.u_shift_count.u_copy_b.copy_r = upset_value[5:0];
           release u_dut.u_shift_count.u_copy_b.copy_r;
         end
-        4'd11: begin
+        5'd11: begin
           force u_dut.u_shift_count.u_copy_c.copy_r = upset_value[5:0];
           release u_dut.u_shift_count.u_copy_c.copy_r;
         end
-        4'd12: begin
+        5'd12: begin
           force u_dut.u_address.u_copy_a.copy_r = upset_value;
           release u_dut.u_address.u_copy_a.copy_r;
         end
-        4'd13: begin
+        5'd13: begin
           force u_dut.u_address.u_copy_b.copy_r = upset_value;
           release u_dut.u_address.u_copy_b.copy_r;
         end
-        4'd14: begin
+        5'd14: begin
           force u_dut.u_address.u_copy_c.copy_r = upset_value;
           release u_dut.u_address.u_copy_c.copy_r;
+        end
+        5'd15: begin
+          force u_dut.u_ir_shift.u_copy_a.copy_r = upset_value[3:0];
+          release u_dut.u_ir_shift.u_copy_a.copy_r;
+        end
+        5'd16: begin
+          force u_dut.u_ir_shift.u_copy_b.copy_r = upset_value[3:0];
+          release u_dut.u_ir_shift.u_copy_b.copy_r;
+        end
+        5'd17: begin
+          force u_dut.u_ir_shift.u_copy_c.copy_r = upset_value[3:0];
+          release u_dut.u_ir_shift.u_copy_c.copy_r;
+        end
+        5'd18: begin
+          force u_dut.g_sync_copy[0].u_sync.meta_r = upset_value[3:0];
+          force u_dut.g_sync_copy[0].u_sync.sync_r = upset_value[7:4];
+          release u_dut.g_sync_copy[0].u_sync.meta_r;
+          release u_dut.g_sync_copy[0].u_sync.sync_r;
+        end
+        5'd19: begin
+          force u_dut.g_sync_copy[1].u_sync.meta_r = upset_value[3:0];
+          force u_dut.g_sync_copy[1].u_sync.sync_r = upset_value[7:4];
+          release u_dut.g_sync_copy[1].u_sync.meta_r;
+          release u_dut.g_sync_copy[1].u_sync.sync_r;
+        end
+        5'd20: begin
+          force u_dut.g_sync_copy[2].u_sync.meta_r = upset_value[3:0];
+          force u_dut.g_sync_copy[2].u_sync.sync_r = upset_value[7:4];
+          release u_dut.g_sync_copy[2].u_sync.meta_r;
+          release u_dut.g_sync_copy[2].u_sync.sync_r;
         end
         default: ;
       endcase
@@ -530,20 +695,24 @@ module lia_tap_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_addr == ref_address_r);
 
   a_write_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_req == {3{ref_wr_req_r}});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_req_voted == ref_wr_req_r && ((wr_req ^ wr_req_expected) & ~pin_odd_r) == '0);
 
   a_write_contents :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       |wr_req |-> wr_addr == ref_wr_addr_r && wr_data == ref_wr_data_r);
 
   a_upset_corrected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (agree | upset_seen) == '1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      majority == '1 && (odd & ~excused) == '0
+      && (pin_odd & ~(upset_seen[UPSET_TARGETS-1:SYNC_TARGET] | sync_seen_r)) == '0);
 
   a_upset_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (stepped | upset_seen) == '1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (~stepped & ~excused) == '0);
 
   a_upset_no_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_req_agree && wr_req_stepped);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_req_voted == step_wr_req_r && ((wr_req_copy ^ {3{step_wr_req_r}}) & ~pin_odd_r) == '0);
 `endif
 
 endmodule

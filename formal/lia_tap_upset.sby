@@ -22,6 +22,13 @@ abstract -state -enable upset_count_c w:u_dut.u_shift_count.u_copy_c.copy_r
 abstract -state -enable upset_address_a w:u_dut.u_address.u_copy_a.copy_r
 abstract -state -enable upset_address_b w:u_dut.u_address.u_copy_b.copy_r
 abstract -state -enable upset_address_c w:u_dut.u_address.u_copy_c.copy_r
+abstract -state -enable upset_ir_shift_a w:u_dut.u_ir_shift.u_copy_a.copy_r
+abstract -state -enable upset_ir_shift_b w:u_dut.u_ir_shift.u_copy_b.copy_r
+abstract -state -enable upset_ir_shift_c w:u_dut.u_ir_shift.u_copy_c.copy_r
+# ? stands for the brackets of the generate index
+abstract -state -enable upset_sync_a w:u_dut.g_sync_copy?0?.u_sync.meta_r w:u_dut.g_sync_copy?0?.u_sync.sync_r
+abstract -state -enable upset_sync_b w:u_dut.g_sync_copy?1?.u_sync.meta_r w:u_dut.g_sync_copy?1?.u_sync.sync_r
+abstract -state -enable upset_sync_c w:u_dut.g_sync_copy?2?.u_sync.meta_r w:u_dut.g_sync_copy?2?.u_sync.sync_r
 
 [files]
 ../rtl/lia_common_pkg.sv

@@ -517,12 +517,15 @@ is in effect from the first phase-0 cycle ``c`` with ``c >= t + 5``, that is fro
 three copies. Commands, counter clears and automatic mask clears act in the same BX. A read returns the
 value in effect. Writes come at most once per 32 TCK periods, so one holding register suffices.
 
-The TAP controller state, the instruction, the count of bits shifted since Capture, the address, the TCK
-edge detector and the write request are each stored three times. Every copy takes its next value from the
-majority of the three, so an upset of one copy is corrected in the next cycle, before the next TCK edge
-is seen, and changes no access. These corrections are not counted in CNT_UPSET. The pin synchronizers,
-the shift registers, the read request and read data, TDO and the address and data of a write are held
-once, with the effects of one upset given below.
+The four TAP pins pass three synchronizers. The TAP controller state, the instruction, the instruction
+shift register, the count of bits shifted since Capture, the address, the TCK edge detector and the write
+request are each stored three times. Every copy takes its next value from the majority of the three
+copies and from the pins as its own synchronizer gives them, so the copies together follow the majority
+of the three samples. A pin change that the synchronizers see in different cycles takes effect in the
+cycle in which two of them have it. An upset of one copy or of one synchronizer is corrected within three
+cycles, before the next TCK edge is seen, and changes no access. These corrections are not counted in
+CNT_UPSET. The data shift register, the read request and read data, TDO and the address and data of a
+write are held once, with the effects of one upset given below.
 
 .. list-table:: Single upsets in the TAP
    :header-rows: 1
@@ -530,25 +533,11 @@ once, with the effects of one upset given below.
 
    * - Upset in
      - Effect
-   * - TCK synchronizer
-     - One extra TCK period one sample long, taken with TMS and TDI as they stand. It can corrupt the
-       access in progress, for example a write then commits its data shifted by one bit. In Run-Test/Idle
-       with TMS low and in Test-Logic-Reset with TMS high it changes nothing.
-   * - TMS synchronizer
-     - Acts only when it meets a rising TCK edge, which then takes the other branch. It can corrupt the
-       access in progress, and with TCK stopped between accesses it changes nothing. With TCK running in
-       Run-Test/Idle it can lead the TAP into Shift-DR, and when the instruction is WRITE or WRITE_INC the
-       next access then passes Update-DR and writes the bits shifted while idle. TCK should therefore be
-       stopped between accesses.
-   * - TDI synchronizer
-     - A wrong bit when it meets a rising TCK edge in Shift-IR or Shift-DR, in the access in progress.
-       Nothing otherwise.
-   * - TRST_N synchronizer
-     - A TAP reset, as ``i_trst_n`` gives it. The access in progress is lost. A TAP waiting in
-       Run-Test/Idle is left in Test-Logic-Reset with the instruction IDCODE, so the next access is lost
-       unless it starts with five TCK with TMS high.
-   * - Instruction or data shift register
-     - A wrong bit in the access in progress. Capture-IR and Capture-DR reload them.
+   * - Data shift register
+     - A wrong bit in the scan in progress. Capture-DR reloads it. In an ADDRESS scan the wrong bit goes
+       into the address, which the following accesses then use. Software verifies an address or a
+       written word by reading it back, the address with an ADDRESS scan, whose Capture-DR loads the
+       current address.
    * - Read request, read data
      - An extra read of the current address, or a wrong word in the read in progress. Every read loads
        the read data again before its Capture-DR, and reads have no side effects.

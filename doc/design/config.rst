@@ -34,25 +34,32 @@ TAP
 ---
 
 ``lia_tap`` takes its IDCODE as a parameter, here ``LIA_IDCODE`` of ``lia_reg_pkg``. TCK, TMS, TDI and
-TRST_N pass one ``lia_sync``, so all four are seen with the same delay. A rising TCK edge
+TRST_N pass three ``lia_sync`` instances (``g_sync_copy[k].u_sync``), kept apart with ``keep_hierarchy``
+as in ``lia_fast``, so all four are seen with the same delay in each. A rising TCK edge
 is a cycle in which the synchronized TCK is high and was low the cycle before. The controller state, the
 shift registers and the shift count change on rising edges. Update-IR, Update-DR and TDO act on falling
 edges. A saturating count of the bits shifted since Capture decides whether an update commits, and a
 Capture-IR or Capture-DR clears it.
 
-The controller state, the instruction, the shift count and the address are ``lia_tmr_reg`` instances
-(``u_state``, ``u_ir``, ``u_shift_count`` and ``u_address``), and so is the delayed TCK of the edge
-detector (``u_tck``). Each copy finds its own TCK edges from its own vote of ``u_tck`` and computes its
-next state, instruction, count and address, and its own copy of the write request, from its own votes,
-the synchronized pins and the shift registers. A flipped copy or a transient on one copy's logic is
-therefore outvoted and rewritten in the next cycle, and the write request copies never see it. The
-output votes feed the single logic (shift registers, TDO, read request and the write address and data).
-The mismatch outputs are left open, because these registers are not configuration.
+The controller state, the instruction, the instruction shift register, the shift count and the address
+are ``lia_tmr_reg`` instances (``u_state``, ``u_ir``, ``u_ir_shift``, ``u_shift_count`` and
+``u_address``), and so is the delayed TCK of the edge detector (``u_tck``). Copy k of each steps on the
+pins of synchronizer k. It finds its own TCK edges from its own TCK sample and its own vote of ``u_tck``,
+and computes its next values and its own copy of the write request from its own votes, its own pins and
+the data shift register. Copy k of the instruction loads from copy k's vote of ``u_ir_shift``. The copies
+together follow the majority of the three samples, as the strobe filters of ``lia_fast`` do. A flipped
+copy, a differing sample or a transient on one copy's logic is therefore outvoted and rewritten in the
+next cycle. It can raise or drop that copy's write request for one cycle, which the pending flag of
+``lia_cfg_hold`` outvotes. The single logic (data shift register, TDO, read request and the write address
+and data) takes the output votes and the majority of the three synchronized pins. The mismatch outputs
+are left open, because these registers are not configuration.
 
-The pin synchronizers, the shift registers, the read request and read data, TDO and the write address and
-data stay single. An upset of a synchronizer gives the same false sample as a transient on the pin, Capture
-reloads the shift registers, and the others are used within one access. What one upset of each does is
-listed in ``doc/interface.rst``, section "Configuration access".
+The data shift register, the read request and read data, TDO and the write address and data stay single.
+Capture-DR reloads the shift register, and the others are used within one access. The 16 address bits of
+the data shift register are left single too. They are live only during one ADDRESS scan, software checks
+the address by reading it back, and a triplicated copy would need a second shift path and TDO source.
+What one upset of each single register does is listed in ``doc/interface.rst``, section "Configuration
+access".
 
 A READ or READ_INC request leaves the TAP on the rising edge that enters Capture-DR, and the word is loaded
 into the shift register on the next rising edge, at least 16 cycles later. The slowest read (a spy word

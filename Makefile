@@ -23,6 +23,8 @@ TB_DUTS := --dut tb_alct=lia_alct --dut tb_pattern=lia_pattern --dut tb_match=li
 # each block's RTL file list, over which make coverage reports it, and the prefix of its mutant units
 TB_BLOCKS := --block anode=rtl/lia_alct.f: --block cathode=rtl/lia_clct.f:clct_ --block correlator=rtl/lia_corr.f:corr_
 ONLY ?=
+# regular expression on the ids of the mutant rows that make mutants runs
+ROWS ?=
 
 .PHONY: all lint lint-verilator lint-slang test elab targets clean
 .PHONY: lint-alct lint-clct lint-verilator-alct lint-verilator-clct lint-slang-alct lint-slang-clct
@@ -164,4 +166,4 @@ include tools/pnr.mk
 mutants:
 	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/mutants/run.py --build $(abspath $(BUILD))/mutants \
 	  --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) $(TB_BLOCKS) --reference $(abspath $(BUILD))/test/times.tsv \
-	  --write-order $(abspath $(BUILD))/mutants/kill_order.tsv
+	  --write-order $(abspath $(BUILD))/mutants/kill_order.tsv --rows '$(ROWS)'

@@ -26,8 +26,8 @@ TIMED_OUT = "wall-clock limit of"
 FOLLOWERS = 2
 FOLLOWER_PRIORITY = 1e9
 ORDER_HEADER = """\
-# The run that first killed each mutant in the last full make mutants, written by dv/mutants/run.py into
-# build/mutants/kill_order.tsv and copied here. A row starts with its recorded run, then runs the rest of
+# The run that first killed each mutant in the last make mutants that ran its row, written by
+# dv/mutants/run.py into build/mutants/kill_order.tsv and copied here. A row starts with its recorded run, then runs the rest of
 # its list in order. A row that is missing, or whose mutant or test list has changed since, keeps its
 # list order, so the table changes only the order of the runs, never which runs a row makes.
 # <id><TAB>row digest<TAB>run
@@ -157,6 +157,7 @@ def main():
     parser.add_argument("--dut", action="append", default=[])
     parser.add_argument("--block", action="append", default=[], help="NAME=FILELIST:MUTANT_PREFIX")
     parser.add_argument("--units", default="", help="regular expression on units to run")
+    parser.add_argument("--rows", default="", help="regular expression on row ids to run, such as ^M9[3-9]$")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--durations", default=DURATIONS, help="measured run times, to start the longest first")
@@ -177,7 +178,8 @@ def main():
     # a listed known issue fails without any mutant, so its failure kills nothing
     known = read_known(options.known)
     runs = [r for r in read_list(options.list) if known_reason(known, f"{r[1]}.s{r[2]}") is None]
-    rows = [r for r in read_table(options.table) if re.search(options.units, r["unit"])]
+    rows = [r for r in read_table(options.table)
+            if re.search(options.units, r["unit"]) and re.search(options.rows, r["id"])]
     waivers = read_waivers(options.waivers)
     proved = read_waivers(options.proved)
     # each block's draw of 30 rows may waive two at most; a unit belongs to the block of the longest
@@ -286,8 +288,11 @@ def main():
     print(f"{len(rows)} rows in {time.time() - started:.0f}s on {options.jobs} jobs, "
           f"{reordered} starting with their recorded killer from {options.order}")
     if options.write_order:
-        # rows outside this run keep their entries, rows in it get the killer of this run or none
-        recorded = {ident: entry for ident, entry in order.items() if ident not in {r["id"] for r in rows}}
+        # rows outside this run keep their entries, rows in it get the killer of this run or none, and
+        # rows that have left the table lose theirs
+        listed = {r["id"] for r in read_table(options.table)}
+        recorded = {ident: entry for ident, entry in order.items()
+                    if ident in listed and ident not in {r["id"] for r in rows}}
         for row in rows:
             run = first_killer.get(row["id"])
             if run is not None and results.get(row["id"]) == "killed":

@@ -22,10 +22,6 @@ module lia_fast
 
   logic [PHASE_W-1:0] phase;
   logic [BX_FREE_W-1:0] bx_free;
-  logic [BXN_W-1:0] bxn;
-  logic [L1A_NUM_W-1:0] l1a_count;
-  logic [CAND_W-1:0] cand;
-  logic date_now;
 
   // each copy's own vote, and its next value computed from that vote
   logic [2:0][PHASE_W-1:0] phase_vote;
@@ -43,7 +39,8 @@ module lia_fast
   logic [2:0][CAND_W-1:0] cand_vote;
   logic [2:0][CAND_W-1:0] cand_d;
 
-  // corrections of timing state are not configuration upsets, so the mismatch flags stay open
+  // Each copy steps from its own vote, and corrections of timing state are not configuration
+  // upsets, so output votes and mismatch flags that nothing reads are left open.
   /* verilator lint_off PINCONNECTEMPTY */
 
   // phase and free-running bx index
@@ -82,8 +79,6 @@ module lia_fast
   );
 
   // the dating phase of bx 0 belongs to no bx, so it is skipped
-  logic dating;
-
   lia_tmr_reg #(
       .WIDTH(1),
       .RESET_VALUE(1'b0)
@@ -92,12 +87,10 @@ module lia_fast
       .i_rst_n(i_rst_n),
       .i_load(dating_load),
       .i_d('1),
-      .o_q(dating),
+      .o_q(),
       .o_vote(dating_vote),
       .o_mismatch()
   );
-
-  assign date_now = (phase == DATE_PHASE) && dating;
 
   // strobe filters
   logic [2:0][NUM_STROBES-1:0] strobe_sync;
@@ -155,7 +148,6 @@ module lia_fast
   // dating: acceptances of bx m arrive in cycles 8m+3 .. 8m+10
   // Copy k of the dating register takes copy k of each filter's accepted strobe and feeds copy k
   // of the counters, so that one upset in the strobe path reaches one copy of the counters at most.
-  logic [NUM_STROBES-1:0] seen;
   logic [2:0][NUM_STROBES-1:0] seen_vote;
   logic [2:0][NUM_STROBES-1:0] seen_d;
 
@@ -177,15 +169,14 @@ module lia_fast
       .i_rst_n(i_rst_n),
       .i_load('1),
       .i_d(seen_d),
-      .o_q(seen),
+      .o_q(),
       .o_vote(seen_vote),
       .o_mismatch()
   );
 
   // bx m, evaluated in phase 3 of bx m+1
-  // The record takes these values from the output votes, and each copy of the counters and the
-  // error flag takes them from its own vote, so that a transient in this logic reaches one copy at
-  // most.
+  // Each copy of the counters, the error flag, the error pulse and the record takes these values
+  // from its own votes, so that a transient in this logic reaches one copy at most.
   typedef struct packed {
     logic [BXN_W-1:0]     bxn;
     logic [L1A_NUM_W-1:0] l1a_count;
@@ -254,43 +245,40 @@ module lia_fast
     return next;
   endfunction
 
-  logic bx0;
-  logic bc_reset;
-  logic l1a;
-  logic resync;
-  // the counters' own next values are taken from the copies below
-  /* verilator lint_off UNUSEDSIGNAL */
-  bx_next_t bx_voted_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic bx0_mismatch;
-  logic [BXN_W-1:0] bxn_now;
-  logic [L1A_NUM_W-1:0] l1a_number;
-  logic bx0_error_flag;
-  logic bx0_error_flag_nxt;
   logic [2:0] bx0_error_flag_vote;
   logic [2:0] bx0_error_flag_d;
+  logic [2:0] bx0_error_d;
+  bx_rec_t [2:0] record_d;
 
-  assign bx0 = seen[STROBE_BX0];
-  assign bc_reset = seen[STROBE_BC_RESET];
-  assign l1a = seen[STROBE_L1A];
-  assign resync = seen[STROBE_RESYNC];
-
-  assign bx_voted_next = bx_next(bxn, l1a_count, cand, seen, i_cfg);
-  assign bx0_mismatch = bx_voted_next.bx0_mismatch;
-  assign bxn_now = bx_voted_next.bxn;
-  assign l1a_number = resync ? i_cfg.l1a_offset : l1a_count;
-  assign bx0_error_flag_nxt = (bx0_error_flag && !resync) || bx0_mismatch;
-
-  // triplicated counters, loaded once per bx
+  // triplicated counters and record, loaded once per bx
   for (genvar k = 0; k < 3; k++) begin : g_bx_copy
+    logic [NUM_STROBES-1:0] seen_copy;
     bx_next_t copy_next;
+    bx_rec_t record;
 
-    assign copy_next = bx_next(bxn_vote[k], l1a_count_vote[k], cand_vote[k], seen_vote[k], i_cfg);
+    assign seen_copy = seen_vote[k];
+    assign copy_next = bx_next(bxn_vote[k], l1a_count_vote[k], cand_vote[k], seen_copy, i_cfg);
     assign bxn_d[k] = copy_next.bxn;
     assign l1a_count_d[k] = copy_next.l1a_count;
     assign cand_d[k] = copy_next.cand;
-    assign bx0_error_flag_d[k] = (bx0_error_flag_vote[k] && !seen_vote[k][STROBE_RESYNC])
+    assign bx0_error_flag_d[k] = (bx0_error_flag_vote[k] && !seen_copy[STROBE_RESYNC])
         || copy_next.bx0_mismatch;
+    assign bx0_error_d[k] = date_now_copies[k] && copy_next.bx0_mismatch;
+
+    always_comb begin
+      record = '0;
+      record.bx_free = bx_free_vote[k] - BX_FREE_W'(1);
+      record.bxn = copy_next.bxn;
+      record.l1a = seen_copy[STROBE_L1A];
+      record.l1a_number = seen_copy[STROBE_RESYNC] ? i_cfg.l1a_offset : l1a_count_vote[k];
+      record.bx0 = seen_copy[STROBE_BX0];
+      record.bc_reset = seen_copy[STROBE_BC_RESET];
+      record.resync = seen_copy[STROBE_RESYNC];
+      record.test_pulse = seen_copy[STROBE_TEST_PULSE];
+      record.bx0_error_flag = bx0_error_flag_d[k];
+    end
+
+    assign record_d[k] = record;
   end
 
   lia_tmr_reg #(
@@ -301,7 +289,7 @@ module lia_fast
       .i_rst_n(i_rst_n),
       .i_load(date_now_copies),
       .i_d(bxn_d),
-      .o_q(bxn),
+      .o_q(),
       .o_vote(bxn_vote),
       .o_mismatch()
   );
@@ -314,7 +302,7 @@ module lia_fast
       .i_rst_n(i_rst_n),
       .i_load(date_now_copies),
       .i_d(l1a_count_d),
-      .o_q(l1a_count),
+      .o_q(),
       .o_vote(l1a_count_vote),
       .o_mismatch()
   );
@@ -327,7 +315,7 @@ module lia_fast
       .i_rst_n(i_rst_n),
       .i_load(date_now_copies),
       .i_d(cand_d),
-      .o_q(cand),
+      .o_q(),
       .o_vote(cand_vote),
       .o_mismatch()
   );
@@ -341,66 +329,71 @@ module lia_fast
       .i_rst_n(i_rst_n),
       .i_load(date_now_copies),
       .i_d(bx0_error_flag_d),
-      .o_q(bx0_error_flag),
+      .o_q(),
       .o_vote(bx0_error_flag_vote),
       .o_mismatch()
   );
 
   // record of bx m, out from phase 4 of bx m+1
-  bx_rec_t bx_rec_r;
-  bx_rec_t bx_rec_nxt;
-  logic bx0_error_r;
+  bx_rec_t bx_rec;
+  logic bx0_error;
 
-  always_comb begin
-    bx_rec_nxt = '0;
-    bx_rec_nxt.bx_free = bx_free - BX_FREE_W'(1);
-    bx_rec_nxt.bxn = bxn_now;
-    bx_rec_nxt.l1a = l1a;
-    bx_rec_nxt.l1a_number = l1a_number;
-    bx_rec_nxt.bx0 = bx0;
-    bx_rec_nxt.bc_reset = bc_reset;
-    bx_rec_nxt.resync = resync;
-    bx_rec_nxt.test_pulse = seen[STROBE_TEST_PULSE];
-    bx_rec_nxt.bx0_error_flag = bx0_error_flag_nxt;
-  end
+  lia_tmr_reg #(
+      .WIDTH($bits(bx_rec_t)),
+      .RESET_VALUE('0)
+  ) u_record (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load(date_now_copies),
+      .i_d(record_d),
+      .o_q(bx_rec),
+      .o_vote(),
+      .o_mismatch()
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bx_rec_r <= '0;
-      bx0_error_r <= 1'b0;
-    end else begin
-      bx0_error_r <= date_now && bx0_mismatch;
-      if (date_now) begin
-        bx_rec_r <= bx_rec_nxt;
-      end
-    end
-  end
+  lia_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_bx0_error (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load('1),
+      .i_d(bx0_error_d),
+      .o_q(bx0_error),
+      .o_vote(),
+      .o_mismatch()
+  );
 
-  // bx strobe from a flop, loaded in the last phase and set during reset
-  logic bx_strobe_r;
+  // bx strobe, loaded in the last phase and set during reset
+  logic bx_strobe;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bx_strobe_r <= 1'b1;
-    end else begin
-      bx_strobe_r <= (phase == PHASE_W'(PHASES - 1));
-    end
-  end
+  lia_tmr_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) u_bx_strobe (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load('1),
+      .i_d(bx_free_load),
+      .o_q(bx_strobe),
+      .o_vote(),
+      .o_mismatch()
+  );
 
   // outputs
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_phase = phase;
   assign o_bx_free = bx_free;
-  assign o_bx_rec = bx_rec_r;
-  assign o_bx_strobe = bx_strobe_r;
+  assign o_bx_rec = bx_rec;
+  assign o_bx_strobe = bx_strobe;
 
   always_comb begin
     o_events = '0;
     o_events.accepted = accept;
     o_events.glitch = glitch;
     o_events.too_wide = too_wide;
-    o_events.bx0_error = bx0_error_r;
+    o_events.bx0_error = bx0_error;
   end
 
 `ifndef SYNTHESIS

@@ -23,8 +23,13 @@ localparam int POINT_BXN = 50;
 localparam int POINT_L1A_COUNT = 51;
 localparam int POINT_CANDIDATE = 52;
 localparam int POINT_TAP_WRITE = 53;
+
+// BX record, BX0 error pulse and BX strobe
+localparam int POINT_RECORD = 54;
+localparam int POINT_BX0_ERROR = 55;
+localparam int POINT_BX_STROBE = 56;
 localparam int POINT_FIRST = POINT_STATE;
-localparam int POINT_LAST = POINT_TAP_WRITE;
+localparam int POINT_LAST = POINT_BX_STROBE;
 
 localparam int TAP_EXIT1_DR = 5;
 
@@ -55,6 +60,28 @@ localparam int TAP_EXIT1_DR = 5;
 `LIA_TB_FLIP_AGENT(POINT_TAP_COUNT, dut.u_cfg.u_access.u_tap.u_shift_count)
 `LIA_TB_FLIP_AGENT(POINT_TAP_ADDRESS, dut.u_cfg.u_access.u_tap.u_address)
 `LIA_TB_FLIP_AGENT(POINT_TAP_TCK, dut.u_cfg.u_access.u_tap.u_tck)
+`LIA_TB_FLIP_AGENT(POINT_BX0_ERROR, dut.u_fast.u_bx0_error)
+`LIA_TB_FLIP_AGENT(POINT_BX_STROBE, dut.u_fast.u_bx_strobe)
+
+// The record is wider than a request, so only its low word is flipped and the rest of the copy
+// keeps its value. The low word holds every strobe bit and the BX0 error flag.
+logic [$bits(lia_common_pkg::bx_rec_t)-1:0] record_flip;
+
+`define LIA_CORR_TB_RECORD_DEPOSIT(path) \
+    begin \
+      record_flip = path; \
+      record_flip[31:0] = force_request_value; \
+      force path = record_flip; \
+      release path; \
+    end
+
+always @(force_requests)
+  if (force_request_unit == POINT_RECORD && force_request_action == FORCE_FLIP)
+    case (force_request_copy)
+      0: `LIA_CORR_TB_RECORD_DEPOSIT(dut.u_fast.u_record.u_copy_a.copy_r)
+      1: `LIA_CORR_TB_RECORD_DEPOSIT(dut.u_fast.u_record.u_copy_b.copy_r)
+      default: `LIA_CORR_TB_RECORD_DEPOSIT(dut.u_fast.u_record.u_copy_c.copy_r)
+    endcase
 
 `define LIA_CORR_TB_POINT(path) \
     begin \
@@ -102,6 +129,14 @@ function automatic void point_copies(int point, output logic [31:0] copies[3], o
     POINT_L1A_COUNT: `LIA_CORR_TB_POINT(dut.u_fast.u_l1a_count)
     POINT_CANDIDATE: `LIA_CORR_TB_POINT(dut.u_fast.u_cand)
     POINT_TAP_WRITE: `LIA_CORR_TB_POINT(dut.u_cfg.u_access.u_tap.u_wr_req)
+    POINT_RECORD: begin
+      copies[0] = dut.u_fast.u_record.u_copy_a.copy_r[31:0];
+      copies[1] = dut.u_fast.u_record.u_copy_b.copy_r[31:0];
+      copies[2] = dut.u_fast.u_record.u_copy_c.copy_r[31:0];
+      width = 32;
+    end
+    POINT_BX0_ERROR: `LIA_CORR_TB_POINT(dut.u_fast.u_bx0_error)
+    POINT_BX_STROBE: `LIA_CORR_TB_POINT(dut.u_fast.u_bx_strobe)
     default: ;
   endcase
 endfunction
@@ -134,6 +169,9 @@ function automatic string point_name(int point);
     POINT_L1A_COUNT: return "L1A counter";
     POINT_CANDIDATE: return "resync candidate";
     POINT_TAP_WRITE: return "TAP write request";
+    POINT_RECORD: return "BX record";
+    POINT_BX0_ERROR: return "BX0 error pulse";
+    POINT_BX_STROBE: return "BX strobe";
     default: return $sformatf("point %0d", point);
   endcase
 endfunction
@@ -545,6 +583,60 @@ task automatic test_corr_fast_bx0_flag_upset();
   finish_test(1);
 endtask
 
+// record bits of the strobes and the BX0 error flag, BX0 error pulses and BX strobes in one copy
+localparam int RECORD_FLAG_BIT = 0;
+localparam int RECORD_RESYNC_BIT = 2;
+
+task automatic fast_output_flips(int rounds);
+  for (int round = 0; round < rounds; round++) begin
+    longint at = cycle + 8 + $urandom_range(63, 0);
+    int pick = $urandom_range(3, 0);
+    int bit_index = (pick == 0) ? RECORD_FLAG_BIT : (pick == 1) ? RECORD_RESYNC_BIT
+        : $urandom_range(31, 0);
+    plan_flip(POINT_RECORD, FLIP_BIT, bit_index, at);
+    plan_flip(POINT_BX0_ERROR, FLIP_RAISE, 32'h1, cycle + 8 + $urandom_range(63, 0), at + 64);
+    plan_flip(POINT_BX_STROBE, FLIP_BIT, 0, cycle + 8 + $urandom_range(63, 0));
+    flips_settle();
+  end
+endtask
+
+// the BX record, the BX0 error pulse and the BX strobe upset in one copy, with the flags clear
+// and set
+task automatic test_corr_fast_record_upsets();
+  bit [31:0] value;
+  longint start;
+  int width;
+  checked_setup();
+  checked_start();
+  wait_bx(20);
+
+  fast_output_flips(24);
+  check_status(32'h0, 32'h5, "record and pulses flipped in one copy with the flags clear");
+
+  // a real BX0 error
+  strobe_event(STROBE_BX0, SHAPE_NOMINAL, start, width, 1);
+  wait_past(start + width + 24);
+  check_status(32'h5, 32'h5, "BX0 at a wrong count");
+
+  fast_output_flips(24);
+  check_status(32'h5, 32'h5, "record and pulses flipped in one copy with the flags set");
+  read_reg(REG_CNT_BX0_ERROR, value);
+  check(value === 32'd1, $sformatf("CNT_BX0_ERROR %0d after one BX0 at a wrong count", value));
+
+  checked_stop();
+  expect_counters();
+  check_points_agree("after the record upsets");
+  check(sb.model.fast.bx0_errors == 1, $sformatf(
+        "%0d BX0 errors in the model, one was meant", sb.model.fast.bx0_errors));
+  check(flips_of(POINT_RECORD, FLIP_BIT) == 48 && flips_of(POINT_BX_STROBE, FLIP_BIT) == 48,
+        $sformatf("%0d record flips and %0d BX strobe flips, 48 each planned", flips_of(
+        POINT_RECORD, FLIP_BIT), flips_of(POINT_BX_STROBE, FLIP_BIT)));
+  check(flips_of(POINT_BX0_ERROR, FLIP_RAISE) >= 40, $sformatf(
+        "BX0 error pulse raised %0d times", flips_of(POINT_BX0_ERROR, FLIP_RAISE)));
+  $display("FIGURE corr_fast_record_upsets_flips %0d", flips_made);
+  finish_test(1);
+endtask
+
 // every flag and request copy raised or dropped at random cycles of the next 40 BX
 localparam bit [1:0] REQUEST_SET = 2'b01;
 localparam bit [1:0] REQUEST_CLEAR = 2'b10;
@@ -807,6 +899,10 @@ task automatic corr_hardening_test(string name, output bit handled);
     "corr_fast_bx0_flag_upset":
     fork
       test_corr_fast_bx0_flag_upset();
+    join
+    "corr_fast_record_upsets":
+    fork
+      test_corr_fast_record_upsets();
     join
     "corr_flag_upsets":
     fork

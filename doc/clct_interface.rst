@@ -342,8 +342,8 @@ and offset, BC reset, the BX0 check with its error count and flag, and automatic
 Resync clears the BX0 error flag and the automatic resync candidate. The block has no L1A counter.
 The synchronizers, the filters, the accepted strobes and their dating, the BX counter, the candidate
 and the BX0 error flag are held three times as there, so an upset of one copy is corrected in the next
-cycle and no strobe is lost or acts twice. The record of a BX and the pulse that counts a BX0 error are
-held once as there, and an upset in them spoils the record of that one BX or adds or loses one count.
+cycle and no strobe is lost or acts twice. The record of a BX, the pulse that counts a BX0 error and
+``o_bx_strobe`` are held three times as there, so an upset of one copy changes no output.
 
 Configuration access
 --------------------

@@ -303,8 +303,10 @@ automatic resync candidate and the BX0 error flag is loaded from its own copy of
 of one copy of a filter, of an accepted strobe or of that register is corrected in the next cycle, and a
 sample of one synchronizer that differs from the other two is outvoted. Neither loses a strobe or makes
 one act twice. The record of a BX, which carries its BXN, L1A number, strobes and BX0 error flag to the
-trigger and readout paths and to the status register, is held once, and so is the pulse that counts a
-BX0 error in CNT_BX0_ERROR. An upset there spoils the record of that one BX or adds or loses one count.
+trigger and readout paths and to the status register, the pulse that counts a BX0 error in
+CNT_BX0_ERROR and ``o_bx_strobe`` are held three times too. Each copy is loaded from its own copies of
+the state above and the majority goes out, so an upset of one copy changes no output and is corrected
+in the next cycle.
 
 .. list-table:: Strobe actions
    :header-rows: 1

@@ -899,6 +899,12 @@ worked out by hand.
      - One copy of the BX0 error flag raised while clear, around BX0s, resyncs and BC resets, and
        dropped while set. STATUS and the ``sync_error`` bit of every LCT follow the model, and a BX0 at a
        wrong count sets both flags and counts once.
+   * - ``corr_fast_record_upsets``
+     - One bit of the low word of one copy of the BX record flipped (the BX0 error flag and resync bits
+       half of the time), one copy of the BX0 error pulse raised and one copy of the BX strobe flipped,
+       48 times each at random cycles under traffic, first with the flags clear and then after a BX0 at
+       a wrong count. STATUS, ``CNT_BX0_ERROR``, ``o_bx_strobe`` and every LCT follow the model, and
+       the BX0 error counts once.
    * - ``corr_flag_upsets``
      - One copy of the sync and format error flags raised and of their requests set while the flags are
        clear, and dropped and cleared while they are set, under traffic. A capture error, a BXN mismatch
@@ -920,7 +926,7 @@ worked out by hand.
        delivered CLCT in an LCT or unmatched, and the occupancy reached as ``FIGURE`` lines. The run
        fails below a full pair on both inputs in 80% of BX.
 
-The five tests from ``corr_fast_strobe_upsets`` on check one cycle after every flip, and again at their
+The six tests from ``corr_fast_strobe_upsets`` on check one cycle after every flip, and again at their
 end, that the three copies of every triplicated state of the fast control, the flags and the TAP agree.
 They force these copies by hierarchical name, so they follow the instance names of the design.
 

@@ -11,9 +11,11 @@ Time base
 The phase counter runs 0 to 7 from the first cycle after reset. ``o_bx_free`` increments in the
 cycle after phase 7. Both counters are triplicated registers, and each copy loads its own vote plus
 one, so an upset is corrected in the next cycle. The free BX index and the start flag take the load
-enable of each copy from the matching copy's vote of the phase. ``o_bx_strobe`` is a register set by reset and
-loaded with the test for phase 7, so it is high in every cycle of phase 0 and during reset, and no
-voter lies between it and the port.
+enable of each copy from the matching copy's vote of the phase. ``o_bx_strobe`` is the output vote of
+a triplicated register (``u_bx_strobe``) that is set by reset. Copy k is loaded in every cycle with
+the test of its own vote of the phase for phase 7, so the strobe is high in every cycle of phase 0
+and during reset. Without an upset the three copies switch at the same edge and in the same
+direction, so the vote does not glitch.
 
 Strobe filter
 -------------
@@ -61,14 +63,22 @@ cycle   phase  step
 
 The wrapped increment of the BX counter, its comparison with the BXN offset, the two L1A increments
 and the candidate age tests are computed in phase 3 once for each copy from that copy's own vote,
-and once from the output votes for the BX record, so a transient in this logic reaches one copy of a
-triplicated counter at most. Copy k reads its own vote of the dating register, and the record reads
-the output vote. The votes of the dating register enter this logic after the increment and the
-comparisons, so they do not lengthen the phase 3 path. The settings are single copies. The sticky
-BX0 error flag (``u_bx0_error_flag``) is loaded in the same way as the counters. The record itself
-and the ``bx0_error`` pulse are held once, so an upset there spoils the record of one BX or one
-count of CNT_BX0_ERROR. The phase 3 of BX 0 evaluates no BX and is skipped by a triplicated start
-flag. The BX counter resets to 4095, whose wrapped increment is 0 for every orbit length.
+so a transient in this logic reaches one copy of a triplicated register at most. Copy k reads its
+own vote of the dating register. The votes of the dating register enter this logic after the
+increment and the comparisons, so they do not lengthen the phase 3 path. The settings are single
+copies. The sticky BX0 error flag (``u_bx0_error_flag``) is loaded in the same way as the counters.
+The phase 3 of BX 0 evaluates no BX and is skipped by a triplicated start flag. The BX counter resets
+to 4095, whose wrapped increment is 0 for every orbit length.
+
+The BX record (``u_record``) is a triplicated register loaded at the dating phase by the load
+enable of each copy. Copy k takes the next values of copy k of the BX counter and the error flag,
+copy k's votes of the dating register, the L1A counter and the free BX index, and the L1A offset.
+``o_bx_rec`` is the output vote, so it changes in phase 4 and holds for one BX. The
+``bx0_error`` pulse (``u_bx0_error``) is triplicated in the same way, copy k being set for one cycle
+when copy k finds a mismatching BX0 at its dating phase. An upset of one copy of either register
+reaches no output and is rewritten in the next cycle. Held once, a flipped L1A bit of the record
+would give the readout an extra event with the current L1A number, a flipped resync bit would clear
+the correlator's sync error flag, and a false pulse would set it.
 
 Evaluation of BX m
 ------------------
@@ -104,6 +114,7 @@ synchronizers           5x2    yes
 strobe filters          5x13   yes
 dating                  5      yes
 BX0 error flag          1      yes
-BX record, error pulse  53     no
-BX strobe               1      no
+BX record               52     yes
+BX0 error pulse         1      yes
+BX strobe               1      yes
 ======================  =====  ===========

@@ -21,10 +21,11 @@ opt_clean -purge
 gold-nomatch u_cfg.clear_sync_error_r,u_cfg.sync_clear,u_cfg.u_sync_error.pending_*,u_cfg.u_sync_error.u_pending.*
 gate-nomatch u_cfg.clear_sync_error_r,u_cfg.sync_clear,u_cfg.u_sync_error.pending_*,u_cfg.u_sync_error.u_pending.*
 
-# the phase counter and the flag are proved together, so the induction sees a phase 7 in every eight
-# cycles, and the merged partition takes the name of the flag's first copy
+# The phase counter and the flag are proved together, so the induction sees a phase 7 in every eight
+# cycles. Both flags decode phase 7 alike, and the shared decoder keeps the name of the format error
+# flag's, so it is merged too. The merged partition takes the name of the phase.
 [partition *]
-merge /phase|u_fast\.u_phase\..*|u_cfg\.u_sync_error\..*|o_sync_error/
+merge /phase|u_fast\.u_phase\..*|u_cfg\.u_sync_error\..*|u_cfg\.u_format_error\.last_phase|o_sync_error/
 
 # Only the merged partition holds the mutated logic, and it takes a sequential proof by k-induction,
 # because the sat strategy passes a flop whose reset value alone differs. The other partitions are
@@ -32,9 +33,9 @@ merge /phase|u_fast\.u_phase\..*|u_cfg\.u_sync_error\..*|o_sync_error/
 [strategy sby]
 use sby
 depth 12
-apply lia_corr_cfg_timed.u_cfg.u_sync_error.u_flag.copy_a
+apply lia_corr_cfg_timed.phase
 
 [strategy sat]
 use sat
 depth 2
-noapply lia_corr_cfg_timed.u_cfg.u_sync_error.u_flag.copy_a
+noapply lia_corr_cfg_timed.phase

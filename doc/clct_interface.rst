@@ -361,11 +361,46 @@ Every configuration bit is stored three times and the logic uses the majority. I
 write, each copy that differs from the majority is rewritten with it. Each cycle with such a correction
 increments CNT_UPSET once and sets the sticky upset flag. A write and a correction in one cycle give the
 written value and count nothing. A correction in the cycle in which the upset flag is cleared leaves it
-set. The phase counter, the BX counter, the automatic mask bits, the half-window state of automatic
-masking and the upset flag are triplicated in the same way without counting. The correction pulses that set
-the upset flag and count in CNT_UPSET are held once, because an upset of one of them lasts a single cycle
-and adds at most one count, and the flag it sets reports an upset that did happen. The count and low-seen
-bit of each line are protected by parity as given in "Automatic masking".
+set.
+
+The fast control (its strobe synchronizers and filters, the register that gathers the strobes of a BX,
+the phase and BX counters, the BX0 error flag, the record of each BX and ``o_bx_strobe``), the TAP (its
+pin synchronizers, controller state, instruction and its shift register, shift count, address, TCK edge
+detector and write request), the pending flag of a register write, the automatic mask bits, the
+half-window state of automatic masking and the upset flag are triplicated in the same way without
+counting. Each copy forms its next value from the majority of the three and its own copy of the inputs,
+so a single upset of one copy is corrected in the next cycle and reaches no output. The count and
+low-seen bit of each line are protected by parity as given in "Automatic masking".
+
+.. list-table:: State held once
+   :header-rows: 1
+   :widths: 30 70
+
+   * - State
+     - Effect of one upset, and why it is held once
+   * - Comparator synchronizers, sample and BX delay registers, triad decoder of one line
+     - One triad of that line is lost or wrong, or its decoder waits for two zeros to find the framing
+       again. The state is rewritten by every sample.
+   * - Persistence count of one half-strip
+     - The hit can persist up to 15 BX, so CLCTs near it can gain or lose that layer in those BX, as with
+       a noisy line. Protecting the counts was not done in this release.
+   * - Count and low-seen bit of one line, with its parity bit
+     - The half-window so far is dropped for that line, so a hot or stuck line can be masked one
+       half-window later. Two upsets of one line in one half-window can go undetected.
+   * - Pattern finder, pre-trigger, drift ring, ghost cancellation and sort pipeline
+     - One CLCT or the CLCTs of one BX. A ring entry is cleared when it is read.
+   * - Pending register write (address and data), TAP data shift register, read data, TDO and write
+       latches
+     - One register access. An upset during an ADDRESS scan moves the following writes of a burst,
+       which software finds by reading the address back.
+   * - Correction and upset pulses ahead of the upset flag
+     - One extra count in CNT_UPSET and a set flag, which report an upset that did happen.
+   * - Counters (CNT registers)
+     - One count, until the counter is cleared. They are monitoring only.
+
+The settings, the voted phase outside the fast control and the automatic mask's set and clear bits reach
+all three copies of the state they load as one signal, so a transient on one of these nets at a clock
+edge can write one wrong value into every copy.
 
 Register map
 ------------

@@ -381,10 +381,40 @@ Every configuration bit is stored three times and the logic uses the majority. I
 write, each copy that differs from the majority is rewritten with it. Each cycle with such a correction
 increments ``CNT_UPSET`` once and sets the sticky upset flag. A write and a correction in one cycle give
 the written value and count nothing. A correction in the cycle in which the upset flag is cleared leaves it
-set. The phase counter, the BX counter, the upset flag and the sync and format error flags are triplicated
-in the same way without counting. The correction pulses that set the upset flag and count in
-``CNT_UPSET`` are held once, because an upset of one of them lasts a single cycle and adds at most one
-count, and the flag it sets reports an upset that did happen.
+set.
+
+The fast control (its strobe synchronizers and filters, the register that gathers the strobes of a BX,
+the phase and BX counters, the BX0 error flag, the record of each BX and ``o_bx_strobe``), the TAP (its
+pin synchronizers, controller state, instruction and its shift register, shift count, address, TCK edge
+detector and write request), the pending flag of a register write, the upset flag and the sync and format
+error flags with their gathered requests are triplicated in the same way without counting. Each copy
+forms its next value from the majority of the three and its own copy of the inputs, so a single upset of
+one copy is corrected in the next cycle and reaches no output.
+
+.. list-table:: State held once
+   :header-rows: 1
+   :widths: 30 70
+
+   * - State
+     - Effect of one upset, and why it is held once
+   * - Capture, check and delay registers of one input, and the BXN history
+     - One segment is lost or wrong, or the upset looks like an error of that input, which is counted
+       and sets the sync or format error flag as a real one would. The flags exist to report such
+       errors, and the registers are rewritten every BX.
+   * - Match and merge pipeline, used flags
+     - The LCTs of one aligned BX.
+   * - Pending register write (address and data), TAP data shift register, read data, TDO and write
+       latches
+     - One register access. An upset during an ADDRESS scan moves the following writes of a burst,
+       which software finds by reading the address back.
+   * - Correction and upset pulses ahead of the upset flag, command and resync pulses
+     - One extra count in ``CNT_UPSET`` and a set upset flag, or one clear of a flag.
+   * - Counters (``CNT`` registers)
+     - One count, until the counter is cleared. They are monitoring only.
+
+The settings and the voted phase outside the fast control reach all three copies of the state they load
+as one signal, so a transient on one of these nets at a clock edge can write one wrong value into every
+copy.
 
 Register map
 ------------

@@ -556,13 +556,67 @@ Every configuration bit is stored three times and the logic uses the majority. I
 write, each copy that differs from the majority is rewritten with it. Each cycle with such a correction
 increments CNT_UPSET once and sets the sticky upset flag. A write and a correction in one cycle give the
 written value and count nothing. A correction in the cycle in which the upset flag is cleared leaves it
-set. The phase counter, the BX, ring and L1A counters, the event pointers and
-counts, and the automatic mask bits are triplicated in the same way without counting, so a single upset
-in them is corrected in the next cycle.
+set.
 
-The detection state of automatic masking (the half-window position and each channel's count and
-low-seen bit) is held once. An upset there can set the mask bit of a quiet channel, which then stays set
-until it is cleared through AUTOMASK, or can shift the half-window boundaries until the next reset.
+The state below is triplicated in the same way without counting. Each copy forms its next value from the
+majority of the three and from its own copy of the inputs named, so a single upset of one copy is
+corrected in the next cycle and reaches no output.
+
+* Fast control: the three strobe synchronizers, the strobe filters with their accepted strobes, the
+  register that gathers the strobes of a BX, the phase counter, the BX and L1A counters, the automatic
+  resync candidate, the BX0 error flag and its count pulse, the record of each BX and ``o_bx_strobe``
+  ("Fast control").
+* TAP: the three pin synchronizers, the controller state, the instruction and its shift register, the
+  count of bits shifted, the address, the TCK edge detector and the write request ("Configuration
+  access"). The write waits in a holding register whose pending flag is triplicated.
+* Readout: the ring and L1A counters, the copy engine's state, the event pointers and counts.
+* Automatic masking: the mask bits and the half-window position, length and last-BX mark. The count and
+  low-seen bit of each channel carry a parity bit instead ("Automatic masking").
+* The sticky upset flag.
+
+The state below is held once. A single upset in it spoils at most what the second column gives.
+
+.. list-table:: State held once
+   :header-rows: 1
+   :widths: 30 70
+
+   * - State
+     - Effect of one upset, and why it is held once
+   * - Input conditioning of one channel (synchronizer, phase delay, glitch filter, edge dating,
+       lockout)
+     - One hit of that channel is lost, moved by one BX or added. The state is rewritten by every
+       sample.
+   * - One-shot count of one channel
+     - The stretched hit of that channel can last up to 15 BX, so LCTs at keys within two wire groups
+       of it can gain or lose that layer in those BX, as with a noisy channel. Protecting the 672
+       counts was not done in this release.
+   * - Count and low-seen bit of one channel, with its parity bit
+     - The half-window so far is dropped for that channel, so a hot or stuck channel can be masked one
+       half-window later, within 1.5 times ``automask_window`` of its onset. Two upsets of one channel in
+       one half-window can go undetected.
+   * - Pattern finder, drift delay, ghost cancellation and sort pipeline
+     - One LCT or the LCTs of one BX. Every stage is rewritten every BX.
+   * - Hit ring, LCT history and derandomizer bin memories, and the slice summary of a bin
+     - The data of one BX in the events whose windows hold it. A bin shared by overlapping windows is
+       read into each of them. The memories carry no parity.
+   * - Event descriptors and the formatter's state and word count
+     - The event in progress or one pending event is malformed. A hang of the readout after such an
+       upset has not been excluded by test.
+   * - Pending register write (address and data), TAP data shift register, read data, TDO and write
+       latches
+     - One register access. An upset during an ADDRESS scan moves the following writes of a burst,
+       which software finds by reading the address back.
+   * - Correction and upset pulses ahead of the upset flag
+     - One extra count in CNT_UPSET and a set flag, which report an upset that did happen.
+   * - Event counters (CNT registers)
+     - One count, until the counter is cleared. They are monitoring only.
+   * - Spy buffer and control, injector delay and pending fire
+     - One spy capture or one injection, and only while the spy is armed or the injector is on.
+
+The settings, the voted phase outside the fast control, the readout's notice and release pulses, the
+automatic mask's set and clear bits and the shared next value of the copy engine reach all three copies
+of the state they load as one signal. A transient on one of these nets at a clock edge can therefore
+write one wrong value into every copy.
 
 Register map
 ------------

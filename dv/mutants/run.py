@@ -27,9 +27,10 @@ FOLLOWERS = 2
 FOLLOWER_PRIORITY = 1e9
 ORDER_HEADER = """\
 # The run that first killed each mutant in the last make mutants that ran its row, written by
-# dv/mutants/run.py into build/mutants/kill_order.tsv and copied here. A row starts with its recorded run, then runs the rest of
-# its list in order. A row that is missing, or whose mutant or test list has changed since, keeps its
-# list order, so the table changes only the order of the runs, never which runs a row makes.
+# dv/mutants/run.py into build/mutants/kill_order.tsv and copied here. A row starts with its recorded
+# run, then runs the rest of its list in order. A row that is missing, or whose mutant or test list has
+# changed since, keeps its list order, so the table changes only the order of the runs, never which
+# runs a row makes.
 # <id><TAB>row digest<TAB>run
 """
 
@@ -137,7 +138,7 @@ def killer_first(row, selected, order):
 def write_order(path, order):
     with open(path, "w") as handle:
         handle.write(ORDER_HEADER)
-        for ident in sorted(order):
+        for ident in sorted(order, key=lambda name: (len(name), name)):
             handle.write("\t".join([ident, *order[ident]]) + "\n")
 
 

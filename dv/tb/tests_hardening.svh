@@ -17,6 +17,10 @@ localparam int FORCE_TAP_TCK = 42;
 localparam int FORCE_WINDOW = 43;
 localparam int FORCE_COUNT = 44;
 localparam int FORCE_SEEN_LOW = 45;
+localparam int FORCE_RECORD = 46;
+localparam int FORCE_BX0_PULSE = 47;
+localparam int FORCE_BX_STROBE = 48;
+localparam int TAP_SYNC_UNIT = 50;
 
 localparam int STATUS_BX0_ERROR = 7;
 localparam int H2_BX0_ERROR = 2;
@@ -49,6 +53,11 @@ localparam logic [3:0] TAP_EXIT1_DR = 4'd5;
 `LIA_TB_FLIP_AGENT(FORCE_TAP_TCK, dut.u_cfg.u_access.u_tap.u_tck)
 `LIA_TB_FLIP_AGENT(FORCE_WINDOW, dut.u_input.u_automask.u_window)
 `LIA_TB_DEPOSIT_AGENT(FORCE_SEEN_LOW, dut.u_input.u_automask.seen_low_r)
+`LIA_TB_FLIP_AGENT(FORCE_RECORD, dut.u_fast.u_record)
+`LIA_TB_FLIP_AGENT(FORCE_BX0_PULSE, dut.u_fast.u_bx0_error)
+`LIA_TB_FLIP_AGENT(FORCE_BX_STROBE, dut.u_fast.u_bx_strobe)
+
+`include "lia_tb_tap_sync.svh"
 
 // The counts of every channel are one packed vector wider than the request value, so they are
 // deposited whole from a value of their own.
@@ -100,6 +109,9 @@ function automatic void hard_copies(int unit, output logic [MAX_CHANNELS-1:0] co
     FORCE_TAP_ADDRESS: `LIA_TB_HARD_COPIES(dut.u_cfg.u_access.u_tap.u_address)
     FORCE_TAP_TCK: `LIA_TB_HARD_COPIES(dut.u_cfg.u_access.u_tap.u_tck)
     FORCE_WINDOW: `LIA_TB_HARD_COPIES(dut.u_input.u_automask.u_window)
+    FORCE_RECORD: `LIA_TB_HARD_COPIES(dut.u_fast.u_record)
+    FORCE_BX0_PULSE: `LIA_TB_HARD_COPIES(dut.u_fast.u_bx0_error)
+    FORCE_BX_STROBE: `LIA_TB_HARD_COPIES(dut.u_fast.u_bx_strobe)
     default: ;
   endcase
 endfunction
@@ -136,6 +148,9 @@ function automatic string hard_name(int unit);
     FORCE_TAP_ADDRESS: return "TAP address";
     FORCE_TAP_TCK: return "TAP TCK edge detector";
     FORCE_WINDOW: return "automatic mask half-window";
+    FORCE_RECORD: return "BX record";
+    FORCE_BX0_PULSE: return "BX0 error pulse";
+    FORCE_BX_STROBE: return "BX strobe";
     default: return $sformatf("unit %0d", unit);
   endcase
 endfunction
@@ -933,6 +948,290 @@ task automatic test_input_automask_upset();
   finish_test(1, 1);
 endtask
 
+// TAP synchronizers and instruction shift register
+
+// A WRITE_INC burst, one more word through the same instruction, the address it leaves, and the
+// words read back with the one after them, which no write reached.
+task automatic sync_round(int round);
+  int words = 3 * NUM_SLICES;
+  int length = $urandom_range(4, 2);
+  int first = $urandom_range(words - length - 2, 0);
+  int addr = u_sb.regs.ADDR_INJECT_PATTERN + first;
+  int addrs[$];
+  bit [31:0] data[$];
+  bit [31:0] unused;
+  for (int i = 0; i < length; i++) data.push_back($urandom());
+  sync_write_inc(addr, data);
+  u_jtag.scan_dr(32, $urandom(), unused);
+  sync_expect_address($sformatf("after %0d words through WRITE_INC", length + 1));
+  sync_stopped_upsets(4);
+  wait_bx(3);
+  for (int i = 0; i <= length + 1; i++) addrs.push_back(addr + i);
+  expect_config_blocks(addrs);
+  if (round % 2 == 1) begin
+    bit [31:0] idcode;
+    u_jtag.read_idcode(idcode);
+    check(idcode === IDCODE_VALUE, $sformatf("IDCODE %08x under synchronizer upsets", idcode));
+  end
+endtask
+
+task automatic test_cfg_tap_sync_upset();
+  int addrs[$];
+  chamber.noise_on = 1;
+  traffic(10, 20, 5);
+  upsets_traffic_on = 1;
+  sync_upsets_on = 1;
+  fork
+    upsets_traffic();
+    sync_upsets();
+    begin
+      for (int round = 0; round < 4; round++) begin
+        sync_round(round);
+        case (round)
+          0: sync_idle_edges(0, 12);
+          1: sync_idle_edges(1, 12);
+          2: begin
+            sync_trst_pulse(0);
+            sync_expect_address("after i_trst_n");
+            sync_trst_pulse(1);
+          end
+          default: ;
+        endcase
+      end
+      u_jtag.reg_write(u_sb.regs.ADDR_SCRATCH, $urandom());
+      wait_bx(3);
+      sync_upsets_on = 0;
+      upsets_traffic_on = 0;
+    end
+  join
+  drain(120);
+  expect_config(u_sb.regs.ADDR_SCRATCH);
+  expect_counter(u_sb.regs.ADDR_CNT_UPSET);
+  expect_counter(u_sb.regs.ADDR_CNT_L1A);
+  check(hard_agree(FORCE_TAP_STATE) && hard_agree(FORCE_TAP_IR) &&
+        hard_agree(FORCE_TAP_SHIFT_COUNT) && hard_agree(FORCE_TAP_ADDRESS) &&
+        hard_agree(FORCE_TAP_TCK) &&
+        `LIA_TB_COPIES_AGREE(dut.u_cfg.u_access.u_tap.u_wr_req), "TAP copies differ at the end");
+  sync_expect_done(100);
+  finish_test(1, 1);
+endtask
+
+// BX record, BX0 error pulse and BX strobe
+localparam int RECORD_L1A = 0;
+localparam int RECORD_FLAG = 1;
+localparam int RECORD_RESYNC = 2;
+localparam int RECORD_BXN = 3;
+localparam int RECORD_L1A_NUMBER = 4;
+localparam int RECORD_BX_FREE = 5;
+localparam int RECORD_BX0 = 6;
+localparam int RECORD_BC_RESET = 7;
+localparam int RECORD_TEST_PULSE = 8;
+localparam int RECORD_FIELDS = 9;
+
+typedef lia_common_pkg::bx_rec_t record_t;
+
+int record_flips[RECORD_FIELDS][2];
+int record_missed = 0;
+
+function automatic record_t record_copy(int copy);
+  logic [MAX_CHANNELS-1:0] copies[3];
+  int width;
+  hard_copies(FORCE_RECORD, copies, width);
+  return record_t'(copies[copy][$bits(record_t)-1:0]);
+endfunction
+
+function automatic bit record_bit(record_t rec, int field);
+  case (field)
+    RECORD_L1A: return rec.l1a;
+    RECORD_FLAG: return rec.bx0_error_flag;
+    RECORD_RESYNC: return rec.resync;
+    RECORD_BX0: return rec.bx0;
+    RECORD_BC_RESET: return rec.bc_reset;
+    RECORD_TEST_PULSE: return rec.test_pulse;
+    default: return 1'b0;
+  endcase
+endfunction
+
+// one bit of the field inverted
+function automatic record_t record_flipped(record_t rec, int field);
+  case (field)
+    RECORD_L1A: rec.l1a = !rec.l1a;
+    RECORD_FLAG: rec.bx0_error_flag = !rec.bx0_error_flag;
+    RECORD_RESYNC: rec.resync = !rec.resync;
+    RECORD_BXN: rec.bxn[$urandom_range($bits(rec.bxn) - 1, 0)] ^= 1'b1;
+    RECORD_L1A_NUMBER: rec.l1a_number[$urandom_range($bits(rec.l1a_number) - 1, 0)] ^= 1'b1;
+    RECORD_BX_FREE: rec.bx_free[$urandom_range($bits(rec.bx_free) - 1, 0)] ^= 1'b1;
+    RECORD_BX0: rec.bx0 = !rec.bx0;
+    RECORD_BC_RESET: rec.bc_reset = !rec.bc_reset;
+    default: rec.test_pulse = !rec.test_pulse;
+  endcase
+  return rec;
+endfunction
+
+function automatic bit record_single_bit(int field);
+  return field != RECORD_BXN && field != RECORD_L1A_NUMBER && field != RECORD_BX_FREE;
+endfunction
+
+// A strobe (or none, for a record without an L1A) placed a few BX ahead, then one copy of the
+// record changed in the given phase of a BX whose record holds the strobe. A single-bit field is
+// taken from the value opposite to the one given in all three copies.
+task automatic record_round(int field, bit to_value, int phase, int strobe = -1);
+  int bx = current_bx() + 4;
+  int at = -1;
+  int limit;
+  if (strobe >= 0) begin
+    if (strobe == STROBE_L1A) wait (!busy);
+    bx = current_bx() + 4;
+    while (!strobes.quiet(strobe, 8 * bx - 24, 8 * bx + 32) ||
+           !strobes.quiet(STROBE_L1A, 8 * bx - 24, 8 * bx + 32))
+      bx++;
+    strobe_at(strobe, bx, $urandom_range(7, 0));
+  end
+  limit = 8 * (bx + 4) - cycle;
+  for (int i = 0; i < limit && at < 0; i++) begin
+    bit ready = 1;
+    @(negedge clk);
+    if (cycle % 8 != phase) continue;
+    for (int copy = 0; copy < 3; copy++) begin
+      record_t rec = record_copy(copy);
+      if (strobe < 0) ready &= !rec.l1a;
+      else if (strobe == STROBE_L1A) ready &= rec.l1a;
+      else if (strobe == STROBE_RESYNC) ready &= rec.resync;
+      else if (strobe == STROBE_BX0) ready &= rec.bx0;
+      if (record_single_bit(field)) ready &= record_bit(rec, field) == !to_value;
+    end
+    if (ready) begin
+      int copy = $urandom_range(2, 0);
+      hard_deposit(FORCE_RECORD, copy, MAX_CHANNELS'(record_flipped(record_copy(copy), field)),
+                   at);
+      hard_expect_corrected(FORCE_RECORD, copy, at);
+      record_flips[field][strobe >= 0]++;
+    end
+  end
+  if (at < 0) begin
+    record_missed++;
+    $display("record field %0d never %0d in phase %0d with strobe %0d, up to cycle %0d", field,
+             !to_value, phase, strobe, cycle);
+  end
+endtask
+
+// one copy of a one-bit register set to the value given while all three hold the other one
+task automatic pulse_round(int unit, bit to_value, int limit);
+  int at = -1;
+  for (int i = 0; i < limit && at < 0; i++) begin
+    logic [MAX_CHANNELS-1:0] copies[3];
+    int width;
+    @(negedge clk);
+    hard_copies(unit, copies, width);
+    if (copies[0][0] === !to_value && copies[1][0] === !to_value && copies[2][0] === !to_value)
+    begin
+      int copy = $urandom_range(2, 0);
+      hard_deposit(unit, copy, MAX_CHANNELS'(to_value), at);
+      hard_expect_corrected(unit, copy, at);
+    end
+  end
+  check(at >= 0, $sformatf("%s never %0d in all copies", hard_name(unit), !to_value));
+endtask
+
+// a BX0 at a wrong count, its error pulse cleared in one copy when asked
+task automatic record_bx0_error(bit drop_pulse);
+  int bx = current_bx() + 3;
+  if (predicted_bxn(bx) == 0) bx++;
+  strobe_at(STROBE_BX0, bx, 3);
+  if (drop_pulse) pulse_round(FORCE_BX0_PULSE, 0, 8 * (bx + 4 - current_bx()));
+  traffic(6, 20, 0);
+endtask
+
+task automatic strobe_flip(int phase);
+  int copy = $urandom_range(2, 0);
+  int at;
+  do @(negedge clk); while (cycle % 8 != phase);
+  hard_flip_now(FORCE_BX_STROBE, copy, 0, at);
+  hard_expect_corrected(FORCE_BX_STROBE, copy, at);
+endtask
+
+task automatic test_fast_record_upset();
+  bit [31:0] status;
+  int fields[] = '{RECORD_BXN, RECORD_L1A_NUMBER, RECORD_BX_FREE, RECORD_BX0, RECORD_BC_RESET,
+                   RECORD_TEST_PULSE};
+  int flagged_before;
+  chamber.noise_on = 1;
+  write_reg(u_sb.regs.ADDR_ORBIT, 32'h0000_00C8);
+  write_reg(u_sb.regs.ADDR_L1A_OFFSET, 32'h0000_0123);
+  traffic(10, 20, 5);
+  strobe_at(STROBE_BC_RESET, current_bx() + 3, 2);
+  traffic(8, 20, 5);
+  upsets_traffic_on = 1;
+  fork
+    upsets_traffic();
+    begin
+      // flag clear: extra L1A, flag and resync bits, lost L1A, other fields, pulses, strobe
+      for (int phase = 0; phase < 8; phase++) begin
+        record_round(RECORD_L1A, 1, phase);
+        record_round(RECORD_L1A, 0, phase, STROBE_L1A);
+        record_round(RECORD_FLAG, 1, phase, STROBE_L1A);
+        record_round(RECORD_FLAG, 1, phase);
+        record_round(RECORD_RESYNC, 1, phase, STROBE_L1A);
+        record_round(RECORD_RESYNC, 1, phase);
+        record_round(fields[phase%fields.size()], 1, phase, STROBE_L1A);
+        record_round(fields[(phase+3)%fields.size()], 1, phase);
+        pulse_round(FORCE_BX0_PULSE, 1, 40);
+        strobe_flip(phase);
+      end
+      check(u_sb.fast.flag() == 0 && hard_events_flagged(0, H2_BX0_ERROR) == 0, $sformatf(
+            "model flag %b and %0d events flagged before the real BX0 error", u_sb.fast.flag(),
+            hard_events_flagged(0, H2_BX0_ERROR)));
+      read_reg(u_sb.regs.ADDR_STATUS, status);
+      check(status[STATUS_BX0_ERROR] === 1'b0, $sformatf(
+            "STATUS %08x has the BX0 error flag after record upsets", status));
+
+      // flag set: flag bit cleared, resync bit set, error pulses cleared
+      record_bx0_error(0);
+      flagged_before = u_sb.dut_events.size();
+      for (int phase = 0; phase < 8; phase++) begin
+        record_round(RECORD_FLAG, 0, phase, STROBE_L1A);
+        record_round(RECORD_RESYNC, 1, phase, STROBE_L1A);
+        record_round(RECORD_RESYNC, 1, phase);
+        if (phase % 2 == 0) record_round(RECORD_FLAG, 0, phase);
+        if (phase % 4 == 1) record_bx0_error(1);
+      end
+      read_reg(u_sb.regs.ADDR_STATUS, status);
+      check(status[STATUS_BX0_ERROR] === 1'b1 && u_sb.fast.flag() == 1, $sformatf(
+            "STATUS %08x, model flag %b after record upsets with the flag set", status,
+            u_sb.fast.flag()));
+
+      // real resyncs with their bit cleared in one copy
+      for (int phase = 0; phase < 8; phase += 2) begin
+        record_round(RECORD_RESYNC, 0, phase + $urandom_range(1, 0), STROBE_RESYNC);
+        record_round(RECORD_FLAG, 1, phase, STROBE_L1A);
+      end
+      upsets_traffic_on = 0;
+    end
+  join
+  drain();
+
+  read_reg(u_sb.regs.ADDR_STATUS, status);
+  check(status[STATUS_BX0_ERROR] === u_sb.fast.flag() && u_sb.fast.flag() == 0, $sformatf(
+        "STATUS %08x, model BX0 error flag %b at the end", status, u_sb.fast.flag()));
+  hard_expect_counters();
+  check(u_sb.fast.bx0_errors == 3, $sformatf("model counted %0d BX0 errors, 3 were sent",
+                                             u_sb.fast.bx0_errors));
+  check(hard_events_flagged(flagged_before, H2_BX0_ERROR) >= 12, $sformatf(
+        "only %0d events carry the BX0 error flag",
+        hard_events_flagged(flagged_before, H2_BX0_ERROR)));
+  check(record_missed == 0, $sformatf("%0d record upsets found no record to change",
+                                      record_missed));
+  check(record_flips[RECORD_L1A][0] == 8 && record_flips[RECORD_L1A][1] == 8 &&
+        record_flips[RECORD_FLAG][1] == 20 && record_flips[RECORD_RESYNC][1] == 20 &&
+        record_flips[RECORD_RESYNC][0] == 16, $sformatf(
+        "record upsets: L1A %0d/%0d, flag %0d/%0d, resync %0d/%0d", record_flips[RECORD_L1A][0],
+        record_flips[RECORD_L1A][1], record_flips[RECORD_FLAG][0], record_flips[RECORD_FLAG][1],
+        record_flips[RECORD_RESYNC][0], record_flips[RECORD_RESYNC][1]));
+  check(hard_fast_agree() && hard_agree(FORCE_RECORD) && hard_agree(FORCE_BX0_PULSE) &&
+        hard_agree(FORCE_BX_STROBE), "fast control copies differ at the end");
+  finish_test(1, 1);
+endtask
+
 task automatic hardening_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -955,6 +1254,14 @@ task automatic hardening_test(string name, output bit handled);
     "input_automask_upset":
     fork
       test_input_automask_upset();
+    join
+    "cfg_tap_sync_upset":
+    fork
+      test_cfg_tap_sync_upset();
+    join
+    "fast_record_upset":
+    fork
+      test_fast_record_upset();
     join
     default: handled = 0;
   endcase

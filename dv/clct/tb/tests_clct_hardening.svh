@@ -16,6 +16,10 @@ localparam int HARDEN_COUNT = 40;
 localparam int HARDEN_SEEN_LOW = 50;
 localparam int HARDEN_STROBE_EVENTS = 60;
 localparam int HARDEN_AUTOMASK = 65;
+localparam int HARDEN_RECORD = 66;
+localparam int HARDEN_BX0_PULSE = 67;
+localparam int HARDEN_BX_STROBE = 68;
+localparam int TAP_SYNC_UNIT = 70;
 
 // quiet lines of CFEB 0, one per layer: distrip 0 for the count, 1 for the low-seen bit, 2 for the
 // capture timing
@@ -39,6 +43,31 @@ end
 `LIA_TB_FLIP_AGENT(HARDEN_TAP_ADDRESS, dut.u_cfg.u_access.u_tap.u_address)
 `LIA_TB_FLIP_AGENT(HARDEN_TAP_TCK, dut.u_cfg.u_access.u_tap.u_tck)
 `LIA_TB_FLIP_AGENT(HARDEN_WINDOW, dut.u_input.u_automask.u_window)
+`LIA_TB_FLIP_AGENT(HARDEN_BX0_PULSE, dut.u_fast.u_bx0_error)
+`LIA_TB_FLIP_AGENT(HARDEN_BX_STROBE, dut.u_fast.u_bx_strobe)
+
+`include "lia_tb_tap_sync.svh"
+
+// The record is wider than a force request, so it is deposited whole from a value of its own.
+typedef lia_common_pkg::bx_rec_t harden_record_t;
+
+harden_record_t harden_record_value;
+harden_record_t harden_record_deposit;
+
+`define LIA_CLCT_TB_RECORD_DEPOSIT(path) \
+    begin \
+      harden_record_deposit = harden_record_value; \
+      force path = harden_record_deposit; \
+      release path; \
+    end
+
+always @(force_requests)
+  if (force_request_unit == HARDEN_RECORD && force_request_action == FORCE_FLIP)
+    case (force_request_copy)
+      0: `LIA_CLCT_TB_RECORD_DEPOSIT(dut.u_fast.u_record.u_copy_a.copy_r)
+      1: `LIA_CLCT_TB_RECORD_DEPOSIT(dut.u_fast.u_record.u_copy_b.copy_r)
+      default: `LIA_CLCT_TB_RECORD_DEPOSIT(dut.u_fast.u_record.u_copy_c.copy_r)
+    endcase
 
 for (genvar i = 0; i < HARDEN_QUIET_LINES; i++) begin : g_harden_line
   `LIA_TB_DEPOSIT_AGENT(HARDEN_COUNT + i, dut.u_input.u_automask.count_r[CFEB_DISTRIPS * i])
@@ -88,6 +117,13 @@ function automatic void harden_peek(int unit, int copy, output int width, output
     HARDEN_TAP_ADDRESS: `LIA_CLCT_TB_HARDEN_PEEK(dut.u_cfg.u_access.u_tap.u_address)
     HARDEN_TAP_TCK: `LIA_CLCT_TB_HARDEN_PEEK(dut.u_cfg.u_access.u_tap.u_tck)
     HARDEN_WINDOW: `LIA_CLCT_TB_HARDEN_PEEK(dut.u_input.u_automask.u_window)
+    HARDEN_BX0_PULSE: `LIA_CLCT_TB_HARDEN_PEEK(dut.u_fast.u_bx0_error)
+    HARDEN_BX_STROBE: `LIA_CLCT_TB_HARDEN_PEEK(dut.u_fast.u_bx_strobe)
+    HARDEN_RECORD: begin
+      width = 32;
+      value = 'x;
+      agree = `LIA_CLCT_TB_COPIES_AGREE(dut.u_fast.u_record);
+    end
     HARDEN_AUTOMASK: begin
       width = 32;
       value = 'x;
@@ -116,6 +152,9 @@ function automatic string harden_name(int unit);
     HARDEN_TAP_TCK: return "TAP clock level";
     HARDEN_WINDOW: return "automask half-window";
     HARDEN_AUTOMASK: return "automatic mask";
+    HARDEN_RECORD: return "BX record";
+    HARDEN_BX0_PULSE: return "BX0 error pulse";
+    HARDEN_BX_STROBE: return "BX strobe";
     default: return $sformatf("unit %0d", unit);
   endcase
 endfunction
@@ -761,6 +800,258 @@ task automatic test_clct_automask_upset();
   finish_test(1);
 endtask
 
+// TAP synchronizers and instruction shift register
+
+// A WRITE_INC burst into the hot mask, one more word through the same instruction, the address it
+// leaves, and the words read back with the one after them.
+task automatic harden_sync_round(int round);
+  int length = $urandom_range(3, 2);
+  int first = ADDR_HOT_MASK + $urandom_range(MASK_WORDS - length - 1, 0);
+  bit [31:0] data[$];
+  bit [31:0] unused;
+  for (int i = 0; i < length; i++) data.push_back(harden_tap_value(first + i));
+  sync_write_inc(first, data);
+  u_jtag.scan_dr(32, harden_tap_value(first + length), unused);
+  sync_expect_address($sformatf("after %0d words through WRITE_INC", length + 1));
+  sync_stopped_upsets(4);
+  wait_bx(3);
+  expect_block(first, length + 2);
+  if (round % 2 == 1) begin
+    bit [31:0] idcode;
+    u_jtag.read_idcode(idcode);
+    check(idcode === IDCODE, $sformatf("IDCODE %08x under synchronizer upsets", idcode));
+  end
+endtask
+
+task automatic test_clct_tap_sync_upset();
+  chamber.noise_per_million = 1000;
+  chamber.noise_on = 1;
+  traffic_running = 1;
+  sync_upsets_on = 1;
+  fork
+    traffic_while_running(25);
+    sync_upsets();
+    begin
+      for (int round = 0; round < 4; round++) begin
+        harden_sync_round(round);
+        case (round)
+          0: sync_idle_edges(0, 12);
+          1: sync_idle_edges(1, 12);
+          2: begin
+            sync_trst_pulse(0);
+            sync_expect_address("after i_trst_n");
+            sync_trst_pulse(1);
+          end
+          default: ;
+        endcase
+      end
+      write_and_check(ADDR_SCRATCH, $urandom());
+      sync_upsets_on = 0;
+      traffic_running = 0;
+    end
+  join
+  drain();
+  expect_reg(ADDR_CNT_UPSET);
+  expect_reg(ADDR_STATUS);
+  harden_expect_agree('{
+                      HARDEN_TAP_STATE,
+                      HARDEN_TAP_IR,
+                      HARDEN_TAP_SHIFT_COUNT,
+                      HARDEN_TAP_ADDRESS,
+                      HARDEN_TAP_TCK
+                      });
+  check(`LIA_CLCT_TB_COPIES_AGREE(dut.u_cfg.u_access.u_tap.u_wr_req),
+        "TAP write request copies differ at the end");
+  sync_expect_done(100);
+  finish_test(1);
+endtask
+
+// BX record, BX0 error pulse and BX strobe
+
+localparam int HARDEN_FIELD_FLAG = 0;
+localparam int HARDEN_FIELD_RESYNC = 1;
+localparam int HARDEN_FIELD_BX0 = 2;
+localparam int HARDEN_FIELD_BC_RESET = 3;
+localparam int HARDEN_FIELD_L1A = 4;
+localparam int HARDEN_FIELD_TEST_PULSE = 5;
+localparam int HARDEN_FIELD_BXN = 6;
+localparam int HARDEN_FIELD_BX_FREE = 7;
+localparam int HARDEN_FIELD_L1A_NUMBER = 8;
+localparam int HARDEN_FIELDS = 9;
+
+int harden_record_flips[HARDEN_FIELDS];
+int harden_record_missed = 0;
+
+function automatic harden_record_t harden_record_copy(int copy);
+  case (copy)
+    0: return dut.u_fast.u_record.u_copy_a.copy_r;
+    1: return dut.u_fast.u_record.u_copy_b.copy_r;
+    default: return dut.u_fast.u_record.u_copy_c.copy_r;
+  endcase
+endfunction
+
+function automatic bit harden_record_bit(harden_record_t record, int field);
+  case (field)
+    HARDEN_FIELD_FLAG: return record.bx0_error_flag;
+    HARDEN_FIELD_RESYNC: return record.resync;
+    HARDEN_FIELD_BX0: return record.bx0;
+    HARDEN_FIELD_BC_RESET: return record.bc_reset;
+    HARDEN_FIELD_L1A: return record.l1a;
+    HARDEN_FIELD_TEST_PULSE: return record.test_pulse;
+    default: return 1'b0;
+  endcase
+endfunction
+
+// one bit of the field inverted; the BXN bits that the CLCTs carry are taken more often
+function automatic harden_record_t harden_record_flipped(harden_record_t record, int field);
+  case (field)
+    HARDEN_FIELD_FLAG: record.bx0_error_flag ^= 1'b1;
+    HARDEN_FIELD_RESYNC: record.resync ^= 1'b1;
+    HARDEN_FIELD_BX0: record.bx0 ^= 1'b1;
+    HARDEN_FIELD_BC_RESET: record.bc_reset ^= 1'b1;
+    HARDEN_FIELD_L1A: record.l1a ^= 1'b1;
+    HARDEN_FIELD_TEST_PULSE: record.test_pulse ^= 1'b1;
+    HARDEN_FIELD_BXN:
+    record.bxn[$urandom_range(1, 0) ? $urandom_range(4, 0) :
+                   $urandom_range($bits(record.bxn) - 1, 0)] ^= 1'b1;
+    HARDEN_FIELD_BX_FREE: record.bx_free[$urandom_range($bits(record.bx_free) - 1, 0)] ^= 1'b1;
+    default: record.l1a_number[$urandom_range($bits(record.l1a_number) - 1, 0)] ^= 1'b1;
+  endcase
+  return record;
+endfunction
+
+// One copy of the record changed in the given phase. A one-bit field is taken from the value
+// opposite to the one given in all three copies, and a strobe placed when asked must be in the
+// record.
+task automatic harden_record_round(int field, bit to_value, int phase, int strobe = -1);
+  longint bx = current_bx() + 4;
+  longint limit;
+  bit done = 0;
+  if (strobe >= 0) begin
+    while (harden_strobe_near(strobe, 8 * bx, 40) || !strobes.quiet(strobe, 8 * bx - 24, 8 * bx + 32))
+      bx++;
+    strobes.nominal(strobe, int'(bx), $urandom_range(7, 0));
+  end
+  limit = 8 * (bx + 4);
+  while (cycle < limit && !done) begin
+    bit ready = 1;
+    @(negedge clk);
+    if (cycle % 8 != phase) continue;
+    for (int copy = 0; copy < 3; copy++) begin
+      harden_record_t record = harden_record_copy(copy);
+      if (strobe == STROBE_RESYNC) ready &= record.resync;
+      if (strobe == STROBE_BX0) ready &= record.bx0;
+      if (field < HARDEN_FIELD_BXN) ready &= harden_record_bit(record, field) == !to_value;
+    end
+    if (ready) begin
+      int copy = $urandom_range(2, 0);
+      int at = cycle;
+      harden_record_value = harden_record_flipped(harden_record_copy(copy), field);
+      `LIA_TB_FORCE_REQUEST(HARDEN_RECORD, copy, FORCE_FLIP, '0)
+      #1;
+      check(harden_record_copy(copy) === harden_record_value, $sformatf(
+            "BX record copy %0d reads %0h after a deposit of %0h", copy, harden_record_copy(copy),
+            harden_record_value));
+      @(negedge clk);
+      check(harden_agree(HARDEN_RECORD), $sformatf(
+            "BX record copies differ in the cycle after copy %0d was changed in cycle %0d", copy,
+            at));
+      harden_record_flips[field]++;
+      done = 1;
+    end
+  end
+  if (!done) begin
+    harden_record_missed++;
+    $display("record field %0d never %0d in phase %0d with strobe %0d", field, !to_value, phase,
+             strobe);
+  end
+endtask
+
+// one copy of a one-bit register set to the value given while all three hold the other one
+task automatic harden_pulse_round(int unit, bit to_value, int limit);
+  bit done = 0;
+  for (int i = 0; i < limit && !done; i++) begin
+    @(negedge clk);
+    if (harden_copy(unit, 0) === 32'(!to_value) && harden_copy(unit, 1) === 32'(!to_value) &&
+        harden_copy(unit, 2) === 32'(!to_value)) begin
+      harden_set(unit, $urandom_range(2, 0), 32'(to_value));
+      done = 1;
+    end
+  end
+  check(done, $sformatf("%s never %0d in all copies", harden_name(unit), !to_value));
+endtask
+
+// a BX0 where the counter does not expect it, its error pulse cleared in one copy
+task automatic harden_bx0_error();
+  longint bx = current_bx() + 6;
+  strobes.nominal(STROBE_BX0, int'(bx));
+  harden_pulse_round(HARDEN_BX0_PULSE, 0, int'(8 * (bx + 4) - cycle));
+  wait_bx(4);
+endtask
+
+task automatic harden_strobe_flip(int phase);
+  do @(negedge clk); while (cycle % 8 != phase);
+  harden_flip(HARDEN_BX_STROBE, $urandom_range(2, 0), 0);
+endtask
+
+task automatic test_clct_fast_record_upset();
+  int fields[] = '{HARDEN_FIELD_BX0, HARDEN_FIELD_BC_RESET, HARDEN_FIELD_L1A, HARDEN_FIELD_TEST_PULSE,
+                   HARDEN_FIELD_BX_FREE, HARDEN_FIELD_L1A_NUMBER};
+  chamber.noise_per_million = 1000;
+  chamber.noise_on = 1;
+  harden_pulses.delete();
+  traffic_running = 1;
+  fork
+    traffic_while_running(40);
+    begin
+      // flag clear
+      for (int phase = 0; phase < 8; phase++) begin
+        harden_record_round(HARDEN_FIELD_FLAG, 1, phase);
+        harden_record_round(HARDEN_FIELD_RESYNC, 1, phase);
+        harden_record_round(HARDEN_FIELD_BXN, 1, phase);
+        harden_record_round(HARDEN_FIELD_BXN, 1, 7 - phase);
+        harden_record_round(fields[phase%fields.size()], 1, phase);
+        harden_pulse_round(HARDEN_BX0_PULSE, 1, 40);
+        harden_strobe_flip(phase);
+      end
+      harden_expect_status(0, 1'b0, "after record upsets with the BX0 error flag clear");
+      harden_expect_count(ADDR_CNT_BX0_ERROR, 0, "after error pulses raised in one copy");
+
+      // flag set
+      harden_bx0_error();
+      harden_expect_status(0, 1'b1, "after a BX0 at a wrong count");
+      for (int phase = 0; phase < 8; phase++) begin
+        harden_record_round(HARDEN_FIELD_FLAG, 0, phase);
+        harden_record_round(HARDEN_FIELD_RESYNC, 1, phase);
+        harden_record_round(HARDEN_FIELD_BXN, 1, phase);
+        if (phase == 3) harden_bx0_error();
+      end
+      harden_expect_status(0, 1'b1, "after record upsets with the BX0 error flag set");
+      harden_expect_count(ADDR_CNT_BX0_ERROR, 2, "after two BX0 errors");
+
+      // a resync with its bit cleared in one copy
+      harden_record_round(HARDEN_FIELD_RESYNC, 0, $urandom_range(7, 0), STROBE_RESYNC);
+      wait_bx(4);
+      harden_expect_status(0, 1'b0, "after a resync whose record bit was cleared in one copy");
+      traffic_running = 0;
+    end
+  join
+  drain();
+  expect_reg(ADDR_STATUS);
+  expect_block(ADDR_CNT_PRETRIG, 6);
+  check(sb.model.fast.bx0_errors == 2, $sformatf("model counted %0d BX0 errors, 2 were sent",
+                                                 sb.model.fast.bx0_errors));
+  check(harden_record_missed == 0, $sformatf("%0d record upsets found no record to change",
+                                             harden_record_missed));
+  check(harden_record_flips[HARDEN_FIELD_FLAG] == 16 && harden_record_flips[HARDEN_FIELD_RESYNC] ==
+        17 && harden_record_flips[HARDEN_FIELD_BXN] == 24, $sformatf(
+        "record upsets: flag %0d, resync %0d, BXN %0d", harden_record_flips[HARDEN_FIELD_FLAG],
+        harden_record_flips[HARDEN_FIELD_RESYNC], harden_record_flips[HARDEN_FIELD_BXN]));
+  harden_fast_agree();
+  harden_expect_agree('{HARDEN_RECORD, HARDEN_BX0_PULSE, HARDEN_BX_STROBE});
+  finish_test(1);
+endtask
+
 task automatic clct_hardening_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -783,6 +1074,14 @@ task automatic clct_hardening_test(string name, output bit handled);
     "clct_automask_upset":
     fork
       test_clct_automask_upset();
+    join
+    "clct_tap_sync_upset":
+    fork
+      test_clct_tap_sync_upset();
+    join
+    "clct_fast_record_upset":
+    fork
+      test_clct_fast_record_upset();
     join
     default: handled = 0;
   endcase

@@ -32,6 +32,7 @@ localparam int POINT_FIRST = POINT_STATE;
 localparam int POINT_LAST = POINT_BX_STROBE;
 
 localparam int TAP_EXIT1_DR = 5;
+localparam int TAP_SYNC_UNIT = 70;
 
 `LIA_TB_FLIP_AGENT(POINT_STATE + 0, dut.u_fast.g_strobe[0].u_strobe.u_state)
 `LIA_TB_FLIP_AGENT(POINT_STATE + 1, dut.u_fast.g_strobe[1].u_strobe.u_state)
@@ -62,6 +63,8 @@ localparam int TAP_EXIT1_DR = 5;
 `LIA_TB_FLIP_AGENT(POINT_TAP_TCK, dut.u_cfg.u_access.u_tap.u_tck)
 `LIA_TB_FLIP_AGENT(POINT_BX0_ERROR, dut.u_fast.u_bx0_error)
 `LIA_TB_FLIP_AGENT(POINT_BX_STROBE, dut.u_fast.u_bx_strobe)
+
+`include "lia_tb_tap_sync.svh"
 
 // The record is wider than a request, so only its low word is flipped and the rest of the copy
 // keeps its value. The low word holds every strobe bit and the BX0 error flag.
@@ -600,6 +603,16 @@ task automatic fast_output_flips(int rounds);
   end
 endtask
 
+// one record bit flipped in each phase of a BX in turn
+task automatic record_phase_flips(int bit_index);
+  for (int phase = 0; phase < 8; phase++) begin
+    longint at = cycle + 8;
+    at += (phase - at % 8 + 8) % 8;
+    plan_flip(POINT_RECORD, FLIP_BIT, bit_index, at);
+    flips_settle();
+  end
+endtask
+
 // the BX record, the BX0 error pulse and the BX strobe upset in one copy, with the flags clear
 // and set
 task automatic test_corr_fast_record_upsets();
@@ -611,6 +624,7 @@ task automatic test_corr_fast_record_upsets();
   wait_bx(20);
 
   fast_output_flips(24);
+  record_phase_flips(RECORD_FLAG_BIT);
   check_status(32'h0, 32'h5, "record and pulses flipped in one copy with the flags clear");
 
   // a real BX0 error
@@ -619,6 +633,7 @@ task automatic test_corr_fast_record_upsets();
   check_status(32'h5, 32'h5, "BX0 at a wrong count");
 
   fast_output_flips(24);
+  record_phase_flips(RECORD_RESYNC_BIT);
   check_status(32'h5, 32'h5, "record and pulses flipped in one copy with the flags set");
   read_reg(REG_CNT_BX0_ERROR, value);
   check(value === 32'd1, $sformatf("CNT_BX0_ERROR %0d after one BX0 at a wrong count", value));
@@ -628,8 +643,8 @@ task automatic test_corr_fast_record_upsets();
   check_points_agree("after the record upsets");
   check(sb.model.fast.bx0_errors == 1, $sformatf(
         "%0d BX0 errors in the model, one was meant", sb.model.fast.bx0_errors));
-  check(flips_of(POINT_RECORD, FLIP_BIT) == 48 && flips_of(POINT_BX_STROBE, FLIP_BIT) == 48,
-        $sformatf("%0d record flips and %0d BX strobe flips, 48 each planned", flips_of(
+  check(flips_of(POINT_RECORD, FLIP_BIT) == 64 && flips_of(POINT_BX_STROBE, FLIP_BIT) == 48,
+        $sformatf("%0d record flips and %0d BX strobe flips, 64 and 48 planned", flips_of(
         POINT_RECORD, FLIP_BIT), flips_of(POINT_BX_STROBE, FLIP_BIT)));
   check(flips_of(POINT_BX0_ERROR, FLIP_RAISE) >= 40, $sformatf(
         "BX0 error pulse raised %0d times", flips_of(POINT_BX0_ERROR, FLIP_RAISE)));
@@ -889,6 +904,66 @@ task automatic test_corr_tap_state_upset();
   finish_test(1);
 endtask
 
+// TAP synchronizers and instruction shift register
+
+// Two registers and the unused word after them through WRITE_INC, one more word through the same
+// instruction, the address it leaves, and the words read back with the one after them.
+task automatic sync_corr_round(int round);
+  int first = (round % 2 == 0) ? REG_ALCT_CTRL : REG_FAST_CTRL;
+  bit [31:0] data[$];
+  bit [31:0] unused;
+  data.push_back(fresh_value(first));
+  data.push_back(fresh_value(first + 1));
+  data.push_back($urandom());
+  sync_write_inc(first, data);
+  note_write(first, data[0]);
+  note_write(first + 1, data[1]);
+  u_jtag.scan_dr(32, $urandom(), unused);
+  sync_expect_address("after four words through WRITE_INC");
+  sync_stopped_upsets(4);
+  wait_bx(3);
+  expect_block(first, 5);
+  if (round % 2 == 1) begin
+    bit [31:0] idcode;
+    u_jtag.read_idcode(idcode);
+    check(idcode === SPEC_IDCODE, $sformatf("IDCODE %08x under synchronizer upsets", idcode));
+  end
+endtask
+
+task automatic test_corr_tap_sync_upset();
+  checked_setup();
+  checked_start();
+  wait_bx(20);
+  sync_upsets_on = 1;
+  fork
+    sync_upsets();
+    begin
+      for (int round = 0; round < 4; round++) begin
+        sync_corr_round(round);
+        case (round)
+          0: sync_idle_edges(0, 12);
+          1: sync_idle_edges(1, 12);
+          2: begin
+            sync_trst_pulse(0);
+            sync_expect_address("after i_trst_n");
+            sync_trst_pulse(1);
+          end
+          default: ;
+        endcase
+      end
+      write_reg(REG_SCRATCH, $urandom());
+      expect_reg(REG_SCRATCH);
+      sync_upsets_on = 0;
+    end
+  join
+  expect_rw_regs();
+  checked_stop();
+  expect_counters();
+  check_points_agree("after the synchronizer upsets");
+  sync_expect_done(100);
+  finish_test(1);
+endtask
+
 task automatic corr_hardening_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -915,6 +990,10 @@ task automatic corr_hardening_test(string name, output bit handled);
     "corr_tap_state_upset":
     fork
       test_corr_tap_state_upset();
+    join
+    "corr_tap_sync_upset":
+    fork
+      test_corr_tap_sync_upset();
     join
     default: handled = 0;
   endcase

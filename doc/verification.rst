@@ -112,7 +112,10 @@ The anode, cathode and correlator testbenches force design signals only from pro
 wait. A test sets a request, and the process serves it in the same time step. The request state and
 the processes come from ``dv/tb/lia_tb_force.svh``, which all three testbenches share. Verilator evaluates the
 logic behind a signal forced from a waiting process again at every scheduling step, several times per
-cycle, and such forces made the coverage runs several times slower.
+cycle, and such forces made the coverage runs several times slower. The upsets of the TAP pin
+synchronizers and the instruction shift register come from ``dv/tb/lia_tb_tap_sync.svh``, also shared,
+in which one process votes the synchronizer outputs as the block does to find the cycles in which a TCK
+edge reaches the flops, and makes every force of those tests.
 
 ``make mutants`` plants each mutant in a copy of the sources and runs the first test that its row
 selects. Only when that test passes do the row's other tests follow, in the row's order and two at a
@@ -255,6 +258,16 @@ Fast-control and configuration tests
        them within three BX of an L1A's dating. No header carries the flag and STATUS shows it clear.
        A BX0 at a wrong count then sets it, one copy cleared leaves it set, and a resync with an L1A
        in its own BX clears it. Headers, STATUS and CNT_BX0_ERROR against the model.
+   * - ``fast_record_upset``
+     - One copy of the BX record changed in each phase of a BX under tracks and L1As, with an orbit of
+       200 BX and an L1A offset of 0x123. The L1A bit is set in a record without an L1A and cleared in
+       one with an L1A, the BX0 error flag and resync bits are set in records with and without an L1A,
+       and one bit of the BXN, L1A number, free BX count or another strobe is inverted. One copy of the
+       BX0 error pulse is set for a cycle and one copy of the BX strobe inverted in each phase. After a
+       BX0 at a wrong count the flag bit is cleared and the resync bit set in the same way, and two more
+       BX0 errors have their pulse cleared in one copy. Four resyncs then have their bit cleared in one
+       copy. Every LCT, event, event number, BXN, header flag, counter and STATUS equal the model's, and
+       the copies agree at the end.
    * - ``cfg_upset_flag_copy``
      - As ``fast_bx0_flag_upset`` for the configuration upset flag. CNT_UPSET stays zero, then one
        correction of SCRATCH sets the flag and counts once, one copy of the flag cleared leaves it set,
@@ -266,6 +279,19 @@ Fast-control and configuration tests
        holds them. Then random accesses under single-bit upsets of one copy of the state, instruction,
        shift count, address and TCK edge detector every 3 to 50 cycles. Every read equals the model
        and each copy agrees one edge after its upset.
+   * - ``cfg_tap_sync_upset``
+     - Four rounds of a WRITE_INC burst of two to four INJECT_PATTERN words, one more word through the
+       same instruction, an ADDRESS scan whose capture must give the address the model holds, and a
+       block read of the words and the word after them. One bit of the first or second flop of one
+       synchronizer is inverted in about a third of the cycles in which a rising TCK edge reaches the
+       flops (with TMS high and low), in some cycles of a falling edge, four times with TCK stopped
+       after each round and at random cycles, so that every pin is set to 1 and to 0 against its level.
+       One copy of the instruction shift register is flipped once in each Shift-IR of WRITE_INC, half of
+       the time in a cycle in which it shifts, and now and then at other times. A TMS upset at a rising
+       edge with TCK running in Run-Test/Idle and in Test-Logic-Reset must leave every copy of the TAP
+       state as it was, and TRST_N is released in one flop for a cycle while the pin is low. Every
+       read, IDCODE, SCRATCH and CNT_UPSET equal the model, and the synchronizer, instruction shift and
+       TAP copies agree at the end.
    * - ``input_automask_upset``
      - Automatic masking with a threshold of 5 and a window of 32 BX. The count of about 30 quiet
        channels set to 4 (one bit from zero) in successive cycles around the capture of a single edge,
@@ -658,6 +684,15 @@ the write.
        the next address is unchanged. One copy of the TAP state, instruction, shift count, address or
        clock level is also inverted in one bit every 6 to 120 cycles during and between accesses, and
        every access agrees with the model.
+   * - ``clct_tap_sync_upset``
+     - As ``cfg_tap_sync_upset``, with bursts of two or three HOT_MASK words under traffic.
+   * - ``clct_fast_record_upset``
+     - In each phase of a BX, one copy of the BX record has its BX0 error flag or resync bit set, or one
+       bit of the BXN (half of the time among the five that CLCTs carry) or of another field inverted,
+       and one copy of the BX0 error pulse is set and one of the BX strobe inverted. With the flag set by
+       a BX0 at a wrong count, the flag bit is cleared and the resync bit set in each phase, a second BX0
+       error has its pulse cleared in one copy, and a resync with its bit cleared in one copy still
+       clears the flag. Every CLCT, STATUS, CNT_BX0_ERROR and ``o_bx_strobe`` equal the model's.
    * - ``clct_automask_upset``
      - Window 64 and hot threshold 5 or 9, with tracks kept off the quiet lines. In six half-windows a
        quiet line's count is deposited at the threshold less one in the capture of its only start bit,
@@ -936,8 +971,9 @@ worked out by hand.
      - One bit of the low word of one copy of the BX record flipped (the BX0 error flag and resync bits
        half of the time), one copy of the BX0 error pulse raised and one copy of the BX strobe flipped,
        48 times each at random cycles under traffic, first with the flags clear and then after a BX0 at
-       a wrong count. STATUS, ``CNT_BX0_ERROR``, ``o_bx_strobe`` and every LCT follow the model, and
-       the BX0 error counts once.
+       a wrong count. The BX0 error flag bit with the flags clear, and the resync bit with them set, is
+       also flipped once in each phase of a BX. STATUS, ``CNT_BX0_ERROR``, ``o_bx_strobe`` and every LCT
+       follow the model, and the BX0 error counts once.
    * - ``corr_flag_upsets``
      - One copy of the sync and format error flags raised and of their requests set while the flags are
        clear, and dropped and cleared while they are set, under traffic. A capture error, a BXN mismatch
@@ -951,6 +987,10 @@ worked out by hand.
        next address read back and one more write made. One bit of one copy of the state, instruction,
        shift count, address and sampled TCK level is then flipped at random cycles during 40 random
        accesses. Every access and every LCT follows the model.
+   * - ``corr_tap_sync_upset``
+     - As ``cfg_tap_sync_upset`` under checked traffic, with bursts over ALCT_CTRL and CLCT_CTRL or
+       FAST_CTRL and ORBIT and the unused word after them. Every RW register, counter and LCT follows
+       the model.
    * - ``corr_random_full``
      - Random streams with two segments on each input in almost every BX, at ``h`` of 0 and 7 and at
        one ``h`` from 1 to 3 and one from 4 to 6, each round after a reset and with random sample

@@ -300,3 +300,107 @@ and runs on new seeds found RV-7, whose seed fails on the old design.
        pre-triggered in the first BX of new settings now skip the look-back, in the specification, the
        model and the design.
      - ``tb_alct cfg_change_trigger`` at seed 1, and at seeds 205 and 239 at two slices
+
+Upsets that outlast their cycle
+-------------------------------
+
+A review of the released RTL found state held once whose single upset spoils more than the one LCT, event
+or register access it hits (U-1 to U-4). The plan to protect it was then reviewed in the same way as the
+architecture, by a reviewer who saw the requirements, the anode plan, the specifications and the
+hardening plan, which added H-1 to H-7. Each test of U-1 to U-4 and H-1 to H-3 flips one copy at a chosen
+cycle under traffic, compares every output with the model and fails when the same flip is made in two
+copies, so the vote no longer hides it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - U-1
+     - One upset in the L1A or BC reset filter of the fast control makes or drops an L1A or a BC reset,
+       which all three copies of the L1A and BX counters take from the one accepted strobe. Event numbers
+       or the BXN of every later event and LCT are out of step until the next resync. The BX0 error flag,
+       held once, can be set for ever by one upset.
+     - high
+     - Three synchronizers and three filters per strobe, each filter copy stepping from the majority and
+       its own synchronizer. The register that gathers a BX's strobes is triplicated, and copy k of the
+       counters and of the BX0 error flag loads from its copy k.
+     - ``tb_alct fast_strobe_upsets``, ``fast_bx0_flag_upset``, the same two ``clct_`` and ``corr_``
+       tests; ``make formal`` (strobe filter upset proof)
+   * - U-2
+     - After a WRITE_INC that leaves the TAP in Run-Test/Idle, one flip of the controller state to
+       Exit1-DR lets the next access's first TMS-high edge enter Update-DR, which commits the last data
+       again at the next address. Scrubbing then keeps the wrong value.
+     - high
+     - The controller state, instruction, shift count, address and TCK edge detector are triplicated,
+       each copy stepping from its own vote.
+     - ``tb_alct cfg_tap_state_upset``, ``tb_clct clct_tap_state_upset``, ``tb_corr
+       corr_tap_state_upset``; ``make formal`` (TAP upset proof)
+   * - U-3
+     - One upset of the correlator's sync error flag marks every later LCT of the chamber until software
+       clears it. The configuration upset flag, held once, marks every later anode event header.
+     - high
+     - Both correlator flags with their gathered requests, and the upset flag, are triplicated.
+     - ``tb_corr corr_flag_upsets``, ``corr_upset_flag_copy``, ``tb_alct cfg_upset_flag_copy``,
+       ``tb_clct clct_upset_flag_copy``
+   * - U-4
+     - One upset of a quiet channel's occupancy count to one below the hot threshold, or of its low-seen
+       bit at the end of a half-window, masks the channel until software clears it.
+     - medium
+     - An even parity bit per channel over the count and low-seen bit. A channel whose parity fails drops
+       its half-window and sets no mask bit. The half-window state is triplicated.
+     - ``tb_alct input_automask_upset``, ``tb_clct clct_automask_upset``; ``make targets``
+       (``trig_robustness``, ``clct_robustness``)
+   * - H-1
+     - The TAP's pin synchronizers were single. One TMS upset at a TCK edge steps all three controller
+       copies the same wrong way, so the rest of a WRITE_INC burst lands at wrong addresses, and with
+       TCK running while idle it can lead the TAP into Shift-DR and a later spurious write.
+     - medium
+     - Three synchronizers, copy k of the TAP's triplicated state stepping on synchronizer k.
+     - ``tb_alct cfg_tap_sync_upset``, ``tb_clct clct_tap_sync_upset``, ``tb_corr corr_tap_sync_upset``;
+       ``make formal`` (TAP upset proof with one synchronizer copy free)
+   * - H-2
+     - One flip of the instruction shift register during Shift-IR of WRITE_INC commits READ, which holds
+       for the whole burst.
+     - medium
+     - The instruction shift register is triplicated. The data shift register, which also carries an
+       address, stays single, and the specification says that software reads the address back.
+     - the TAP tests of H-1; ``make formal`` (TAP upset proof)
+   * - H-3
+     - The record of each BX was held once. A flip of its L1A bit gives the readout's triplicated pointers
+       an extra event that shares its number with the next, and a flip of its resync or BX0 error bit
+       clears or sets the correlator's sync error flag in all three copies.
+     - medium
+     - The record, the BX0 error count pulse and ``o_bx_strobe`` are triplicated, each copy loaded from
+       its own copies of the fast control's state.
+     - ``tb_corr corr_fast_record_upsets``, ``tb_alct fast_record_upset``, ``tb_clct
+       clct_fast_record_upset``
+   * - H-4
+     - A parity failure in a stuck channel's first complete half-window drops that half-window, so the
+       channel is masked up to 1.5 times ``automask_window`` after its onset.
+     - low
+     - The bound is stated in both specifications. A correcting code was not chosen because of its area.
+     - none, the bound is not tested
+   * - H-5
+     - If the parity were recomputed from a corrupted count when the low-seen bit is rewritten, a flipped
+       count would become consistent and could later mask a quiet channel.
+     - none
+     - Not a fault of the design: the parity is checked in every cycle before any write, and a failure
+       drops the channel's state in that cycle.
+     - ``input_automask_upset``, ``clct_automask_upset``
+   * - H-6
+     - An upset of one channel's one-shot count stretches its hit up to 15 BX, so LCTs near it can gain a
+       layer in several BX.
+     - low
+     - None in this release. Listed as held once in the specification.
+     - none
+   * - H-7
+     - An upset of the slice summary of a bin, or of a bin memory word, shared by overlapping windows
+       spoils every event that reads that bin.
+     - low
+     - None in this release. Listed as held once in the specification.
+     - none

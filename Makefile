@@ -23,6 +23,10 @@ TB_DUTS := --dut tb_alct=lia_alct --dut tb_pattern=lia_pattern --dut tb_match=li
 # each block's RTL file list, over which make coverage reports it, and the prefix of its mutant units
 TB_BLOCKS := --block anode=rtl/lia_alct.f: --block cathode=rtl/lia_clct.f:clct_ --block correlator=rtl/lia_corr.f:corr_
 ONLY ?=
+TEST_ARGS = --build $(BUILD)/test --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS)
+LINT_TARGETS := lint-verilator-alct lint-verilator-clct lint-verilator-corr lint-slang-alct lint-slang-clct \
+	lint-slang-corr
+ELAB_TARGETS := elab-alct elab-clct elab-corr
 
 .PHONY: all lint lint-verilator lint-slang test elab targets clean
 .PHONY: lint-alct lint-clct lint-verilator-alct lint-verilator-clct lint-slang-alct lint-slang-clct
@@ -31,7 +35,7 @@ ONLY ?=
 
 all: lint test elab
 
-lint: lint-alct lint-clct lint-corr
+lint: $(LINT_TARGETS)
 
 lint-verilator: lint-verilator-alct lint-verilator-clct lint-verilator-corr
 
@@ -80,8 +84,7 @@ lint-slang-corr:
 	done
 
 test:
-	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/run_tests.py --build $(BUILD)/test \
-	  --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) --only '$(ONLY)'
+	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/run_tests.py $(TEST_ARGS) --only '$(ONLY)'
 
 # the cathode block alone: its top-level, unit and model tests from the common list
 test-clct:
@@ -108,7 +111,7 @@ targets:
 	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/run_tests.py --build $(BUILD)/targets \
 	  --list dv/tests/targets.lst --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) --timeout 3600 --only '$(ONLY)'
 
-elab: elab-alct elab-clct elab-corr
+elab: $(ELAB_TARGETS)
 
 elab-alct:
 	@for f in $(BUILDS); do \
@@ -160,8 +163,18 @@ include dv/mutants/equivalence/equivalence.mk
 include tools/pnr.mk
 
 # deliberate test bugs of dv/mutants/mutants.tsv, each in a copy of the RTL
+MUTANT_ARGS = --build $(abspath $(BUILD))/mutants --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) $(TB_BLOCKS) \
+	--reference $(abspath $(BUILD))/test/times.tsv --write-order $(abspath $(BUILD))/mutants/kill_order.tsv
+
 .PHONY: mutants
 mutants:
-	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/mutants/run.py --build $(abspath $(BUILD))/mutants \
-	  --jobs $(JOBS) $(TB_FILELISTS) $(TB_DUTS) $(TB_BLOCKS) --reference $(abspath $(BUILD))/test/times.tsv \
-	  --write-order $(abspath $(BUILD))/mutants/kill_order.tsv
+	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/mutants/run.py $(MUTANT_ARGS)
+
+# Every CI target in one pool of JOBS processes, the longest jobs first. The killing runs of the mutants
+# are checked against the results of make test once it is done.
+.PHONY: ci
+ci:
+	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/ci.py --build $(BUILD)/ci --jobs $(JOBS) \
+	  --commands 'lint=$(LINT_TARGETS)' --commands 'elab=$(ELAB_TARGETS)' \
+	  --commands 'formal=$(FORMAL_TARGETS)' --commands 'mutant-proofs=$(MUTANT_PROOF_TARGETS)' \
+	  --test '$(TEST_ARGS)' --coverage '$(COVERAGE_ARGS)' --mutants '$(MUTANT_ARGS)'

@@ -96,15 +96,14 @@ the 95% Wilson score interval. The same testbench builds with Verilator (``--bin
 
 ``make test``, ``make coverage`` and ``make mutants`` start the longest runs first, in the order of
 ``dv/coverage/durations.tsv``. The table holds the processor time of every run under the simulator and
-under Verilator and of every Verilator build. A run missing from the table starts before all the others,
+under Verilator, of every Verilator build and of every make target that ``make ci`` runs as one job. A run missing from the table starts before all the others,
 so a new test never begins last. The table sets only the order, never which runs are made or how they are
 judged. Each runner writes the times of its last run to ``times.tsv`` in its build folder, and ``python3
-dv/coverage/durations.py`` writes the table again from those of a full ``make test`` and ``make
-coverage``.
+dv/coverage/durations.py`` writes the table again from those of a full ``make ci``.
 
-``make coverage`` builds every testbench once for each set of macro definitions in the test list, with
-four compile jobs per build and as many builds at a time as fit in ``JOBS``, those with the most run time
-behind them first. The runs of a build start as soon as it is done. It leaves out the testbenches named
+``make coverage`` builds every testbench once for each set of macro definitions in the test list. A build
+compiles one file at a time and takes one of the ``JOBS`` places like a run, and the builds with the most
+run time behind them start first. The runs of a build start as soon as it is done. It leaves out the testbenches named
 in ``COVERAGE_LEAVE_OUT`` (``tb_chamber``), because their runs reach only RTL that the blocks' own
 testbenches measure, and it prints the number of runs left out.
 
@@ -133,9 +132,12 @@ way.
 
 ``TB_BLOCKS`` in the Makefile names each block with its RTL file list and the prefix of its mutant units.
 ``make coverage`` reports the figures of every block so named, and ``make mutants`` allows two waived
-rows in each. ``.ci/run`` runs ``make coverage``, and the formal and mutant proofs, in the background
-from the start, beside lint, the elaboration check, the tests and the mutants. The proofs and the lint
-runs go side by side (``make -j``), and the run prints the time and the load average after each target.
+rows in each. ``.ci/run`` runs ``make ci``, which puts the jobs of every target (each lint and elaboration
+target, each formal and mutant proof, each test run, each Verilator build and run, each mutant run) into
+one pool of ``JOBS`` processes, the longest first by ``durations.tsv``. The killing runs of the mutants
+are checked against the results of ``make test`` once it is done. The run prints each target's result,
+wall time and processor time, and each target's log follows under ``build/ci``. The targets can still be
+made one by one, each with a pool of its own.
 
 Fast-control and configuration tests
 ------------------------------------

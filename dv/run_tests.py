@@ -2,7 +2,9 @@
 """Run the test list through the simulator command given in LIA_SIM_TEMPLATE."""
 
 import argparse
+import collections
 import concurrent.futures
+import contextlib
 import hashlib
 import heapq
 import itertools
@@ -82,7 +84,7 @@ class PriorityPool:
         future = concurrent.futures.Future()
         rank = -priority if priority is not None else float("-inf")
         with self.condition:
-            heapq.heappush(self.waiting, (rank, next(self.order), future, function, args))
+            heapq.heappush(self.waiting, (rank, next(self.order), future, function, args, target_name()))
             self.condition.notify()
         return future
 
@@ -93,13 +95,15 @@ class PriorityPool:
                     self.condition.wait()
                 if not self.waiting:
                     return
-                _, _, future, function, args = heapq.heappop(self.waiting)
+                _, _, future, function, args, target = heapq.heappop(self.waiting)
             if not future.set_running_or_notify_cancel():
                 continue
+            TARGET.name = target
             try:
                 future.set_result(function(*args))
             except BaseException as error:
                 future.set_exception(error)
+            TARGET.name = None
 
     def __enter__(self):
         return self
@@ -110,6 +114,23 @@ class PriorityPool:
             self.condition.notify_all()
         for thread in self.threads:
             thread.join()
+
+
+# One pool for every runner of a process, set by dv/ci.py. Each job carries the name of the target that
+# submitted it, and its processor seconds are added to that target's account.
+SHARED = None
+TARGET = threading.local()
+ACCOUNT = collections.defaultdict(float)
+ACCOUNT_LOCK = threading.Lock()
+
+
+def target_name():
+    return getattr(TARGET, "name", None)
+
+
+def job_pool(jobs):
+    """The shared pool when there is one, else a pool of this runner's own."""
+    return contextlib.nullcontext(SHARED) if SHARED else PriorityPool(jobs)
 
 
 SOURCE_FOLDERS = ("rtl", "dv", "sw")
@@ -191,7 +212,10 @@ def run_measured(command, cwd, timeout, log):
     except ProcessLookupError:
         pass
     code = None if limit_reached else proc.returncode
-    return code, time.time() - start, usage.ru_utime + usage.ru_stime
+    processor = usage.ru_utime + usage.ru_stime
+    with ACCOUNT_LOCK:
+        ACCOUNT[target_name()] += processor
+    return code, time.time() - start, processor
 
 
 def run_one(template, filelists, duts, build, top, test, seed, args, timeout, cwd=None):
@@ -228,8 +252,8 @@ def run_one(template, filelists, duts, build, top, test, seed, args, timeout, cw
     return name, "FAILED", f"{reason} (log {log_path})", figures, elapsed, processor
 
 
-def main():
-    parser = argparse.ArgumentParser()
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="run_tests.py")
     parser.add_argument("--list", default="dv/tests/tests.lst")
     parser.add_argument("--known", default="dv/tests/known_issues.lst")
     parser.add_argument("--build", default="build/test")
@@ -239,7 +263,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--durations", default=DURATIONS, help="measured run times, to start the longest first")
-    options = parser.parse_args()
+    options = parser.parse_args(argv)
 
     template = os.environ.get("LIA_SIM_TEMPLATE")
     if not template:
@@ -258,7 +282,7 @@ def main():
     passed = failed = expected = 0
     times = []
     started = time.time()
-    with PriorityPool(options.jobs) as pool:
+    with job_pool(options.jobs) as pool:
         jobs = {}
         top_of = {}
         for run in runs:

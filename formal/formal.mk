@@ -10,9 +10,11 @@ FORMAL_SEED ?= 1
 FORMAL_SIM = $(subst {filelist},formal/lia_formal_tb.f,$(subst {top},lia_formal_tb,$(subst \
 	{seed},$(FORMAL_SEED),$(subst {dut},lia_derand_queue,$(subst {args},+incdir+rtl,$(SIM_TEMPLATE))))))
 
+FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
+
 .PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_PROOFS))
 
-formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
+formal: $(FORMAL_TARGETS)
 	@echo "formal: $(words $(FORMAL_PROOFS)) proofs passed, harness simulation passed"
 
 # A proof passes only when the solver reports PASS; a failure, an error or an undecided proof

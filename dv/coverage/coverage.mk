@@ -10,6 +10,8 @@ COVERAGE_LEAVE_OUT ?= tb_chamber
 # The wall-clock limit only guards against a hung run, because each testbench's cycle watchdog ends a
 # run that goes on too long. In CI the coverage runs share the cores with the tests and mutants, and a
 # Verilator run of about 520 processor-seconds once went past the 1200 s default there, so it is 3600 s.
+COVERAGE_ARGS = --build $(BUILD)/coverage --jobs $(JOBS) --timeout 3600 $(TB_FILELISTS) $(TB_BLOCKS) \
+	$(addprefix --leave-out ,$(COVERAGE_LEAVE_OUT))
+
 coverage:
-	python3 dv/coverage/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) --timeout 3600 \
-	  $(TB_FILELISTS) $(TB_BLOCKS) $(addprefix --leave-out ,$(COVERAGE_LEAVE_OUT)) --only '$(ONLY)'
+	python3 dv/coverage/coverage.py $(COVERAGE_ARGS) --only '$(ONLY)'

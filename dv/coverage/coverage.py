@@ -17,7 +17,7 @@ import time
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 from run_tests import (  # noqa: E402
-    DURATIONS, RESULT, PriorityPool, known_reason, read_durations, read_known, read_list, run_key, run_measured,
+    DURATIONS, RESULT, job_pool, known_reason, read_durations, read_known, read_list, run_key, run_measured,
     write_times,
 )
 
@@ -28,7 +28,6 @@ RTL_PATTERN = "rtl/*.sv"
 # lists them. These are the blocks when the Makefile names none (NAME=FILELIST:MUTANT_PREFIX).
 BLOCKS = ("anode=rtl/lia_alct.f:", "cathode=rtl/lia_clct.f:clct_")
 GAPS_SHOWN = 20
-BUILD_JOBS = 4
 BRANCH_ARMS = ("case", "elsif")
 
 BUILD_OPTIONS = [
@@ -157,7 +156,7 @@ def variant_name(top, defines):
     return "__".join([top] + words)
 
 
-def build_one(root, build, variant, jobs, timeout):
+def build_one(root, build, variant, timeout):
     top, defines, filelist = variant
     name = variant_name(top, defines)
     folder = os.path.join(build, f"obj_{name}")
@@ -166,7 +165,7 @@ def build_one(root, build, variant, jobs, timeout):
         + BUILD_OPTIONS
         + (OBJCACHE if shutil.which("ccache") else [])
         + list(defines)
-        + ["-F", filelist, "--top-module", top, "--Mdir", folder, "-o", f"V{top}", "-j", str(jobs)]
+        + ["-F", filelist, "--top-module", top, "--Mdir", folder, "-o", f"V{top}", "-j", "1"]
     )
     log_path = os.path.join(build, f"build_{name}.log")
     with open(log_path, "w") as log:
@@ -312,9 +311,9 @@ def source_text(root, name, line, cache={}):
 
 
 def build_and_run(root, build, runs, filelists, known, jobs, build_timeout, timeout, durations, problems, times):
-    """One build per testbench and set of macro definitions. The builds share the cores a few at a time,
-    the ones with the most run time behind them first, and the runs of a build start as soon as it is
-    done, the longest first, so that the cores do not wait for the slowest build or the last long run."""
+    """One build per testbench and set of macro definitions. Builds and runs share one pool, a build with
+    its runs counted behind it, and the runs of a build start as soon as it is done, the longest first,
+    so that the cores do not wait for the slowest build or the last long run."""
     started = time.time()
     by_variant = collections.OrderedDict()
     for top, test, seed, args in runs:
@@ -331,10 +330,9 @@ def build_and_run(root, build, runs, filelists, known, jobs, build_timeout, time
         parts += [durations.get(key) for _, _, _, key in by_variant[variant]]
         return None if None in parts else sum(parts)
 
-    # Each build compiles with a few jobs of its own, and the builds together ask for about the cores
-    # given. The runs of finished builds use the cores beside them.
-    build_jobs = min(jobs, BUILD_JOBS)
-    with PriorityPool(max(jobs // build_jobs, 1)) as build_pool, PriorityPool(jobs) as run_pool:
+    # A build compiles one file at a time and takes one place in the pool like a run, so that the pool
+    # never starts more processes than cores.
+    with job_pool(jobs) as pool:
         builds = {}
         for top, defines in by_variant:
             if top not in filelists:
@@ -342,7 +340,7 @@ def build_and_run(root, build, runs, filelists, known, jobs, build_timeout, time
                 counts["skipped"] += len(by_variant[(top, defines)])
                 continue
             variant = (top, defines, filelists[top])
-            job = build_pool.submit(weight((top, defines)), build_one, root, build, variant, build_jobs, build_timeout)
+            job = pool.submit(weight((top, defines)), build_one, root, build, variant, build_timeout)
             builds[job] = (top, defines)
 
         run_futures = {}
@@ -361,7 +359,7 @@ def build_and_run(root, build, runs, filelists, known, jobs, build_timeout, time
                 continue
             print(f"BUILT {name} {elapsed:.0f}s", flush=True)
             for test, seed, rest, key in variant_runs:
-                job = run_pool.submit(durations.get(key), run_one, root, build, binary, name, test, seed, rest, timeout)
+                job = pool.submit(durations.get(key), run_one, root, build, binary, name, test, seed, rest, timeout)
                 run_futures[job] = key
         times["builds"] = time.time() - started
 
@@ -599,8 +597,8 @@ def report_cover_points(root, cover_points, filelists, report, problems):
                 problems.append(f"{source} uses binsof, which Verilator ignores, so its cross bins would be miscounted")
 
 
-def main():
-    parser = argparse.ArgumentParser()
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="coverage.py")
     parser.add_argument("--list", default="dv/tests/tests.lst")
     parser.add_argument("--known", default="dv/tests/known_issues.lst")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
@@ -615,7 +613,7 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=1500, help="wall-clock limit of a build in seconds")
     parser.add_argument("--report-only", action="store_true", help="report the last merged data again")
     parser.add_argument("--durations", default=DURATIONS, help="measured run times, to start the longest first")
-    options = parser.parse_args()
+    options = parser.parse_args(argv)
 
     root = os.getcwd()
     build = os.path.abspath(options.build)
@@ -650,7 +648,8 @@ def main():
         if not data_files:
             problems.append("no passing run wrote coverage data")
             return finish(problems, times)
-        merged = merge(root, build, data_files, problems)
+        with job_pool(1) as pool:
+            merged = pool.submit(float("inf"), merge, root, build, data_files, problems).result()
         if not merged:
             return finish(problems, times)
 

@@ -17,7 +17,7 @@ import time
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from run_tests import (  # noqa: E402
-    DURATIONS, PriorityPool, known_reason, read_durations, read_known, read_list, read_results, run_key, run_one,
+    DURATIONS, job_pool, known_reason, read_durations, read_known, read_list, read_results, run_key, run_one,
     source_digest,
 )
 
@@ -145,8 +145,10 @@ def describe(run):
     return f"{run[0]} {run[1]}.s{run[2]}"
 
 
-def main():
-    parser = argparse.ArgumentParser()
+def main(argv=None, reference_ready=None):
+    """With reference_ready, an event that is set when the make test results of --reference are written,
+    the runs that killed a mutant are checked on the unmutated copy only after it is set."""
+    parser = argparse.ArgumentParser(prog="run.py")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--proved", default="dv/mutants/proved.txt")
@@ -163,7 +165,7 @@ def main():
     parser.add_argument("--reference", default="", help="times.tsv of a make test run on the same sources")
     parser.add_argument("--order", default="dv/mutants/kill_order.tsv", help="recorded first killer of each row")
     parser.add_argument("--write-order", default="", help="where to write the first killers of this run")
-    options = parser.parse_args()
+    options = parser.parse_args(argv)
     options.block = options.block or ["anode=rtl/lia_alct.f:", "cathode=rtl/lia_clct.f:clct_"]
 
     template = os.environ.get("LIA_SIM_TEMPLATE")
@@ -193,9 +195,10 @@ def main():
     order = read_order(options.order)
     reordered = 0
 
-    # Runs that passed in make test on these very sources need no second run on an unmutated copy.
+    # Runs that passed in make test on these very sources need no second run on an unmutated copy. With
+    # reference_ready, the results are read once make test is done.
     digest = source_digest(root)
-    reference = read_results(options.reference, digest) if options.reference else set()
+    reference = None
     started = time.time()
 
     results = {}
@@ -207,7 +210,8 @@ def main():
     pending = {}
     pristine = os.path.join(build, "unmutated")
     copy_tree(root, pristine)
-    with PriorityPool(options.jobs) as pool:
+    deferred = []
+    with job_pool(options.jobs) as pool:
 
         def submit(ident, copy, index, priority):
             run = selected_of[ident][index]
@@ -223,9 +227,18 @@ def main():
             key = (*run[:3], tuple(run[3]))
             killers.setdefault(key, []).append(ident)
             first_killer[ident] = run
-            if key in checks or run_key(*run) in reference:
+            if reference_ready is not None and not reference_ready.is_set():
+                deferred.append(key)
+            else:
+                check(key)
+
+        def check(key):
+            nonlocal reference
+            if reference is None:
+                reference = read_results(options.reference, digest) if options.reference else set()
+            if key in checks or run_key(*key) in reference:
                 return
-            job = pool.submit(durations.get(run_key(*run)), run_in, pristine, template, filelists, duts, key,
+            job = pool.submit(durations.get(run_key(*key)), run_in, pristine, template, filelists, duts, key,
                               options.timeout)
             checks[key] = job
 
@@ -272,6 +285,11 @@ def main():
                 if len(outcome["results"]) == len(selected):
                     built = any(ran for _, ran in outcome["results"].values())
                     settle(ident, "survived" if built else "not built", "", None)
+
+        if deferred:
+            reference_ready.wait()
+            for key in deferred:
+                check(key)
 
         # a kill counts only if the same run passes on an unmutated copy
         for run, job in checks.items():

@@ -9,6 +9,7 @@ table at run time. Any result other than a proof fails.
 import argparse
 import glob
 import os
+import re
 import subprocess
 import sys
 import time
@@ -38,7 +39,7 @@ def mutate(row, root, work):
     return True
 
 
-def prove(row, root, build, timeout):
+def prove(row, root, build, timeout, jobs):
     work = os.path.join(build, row["id"])
     os.makedirs(work, exist_ok=True)
     if not mutate(row, root, work):
@@ -46,7 +47,7 @@ def prove(row, root, build, timeout):
     config = os.path.join(HERE, row["id"] + ".eqy")
     try:
         result = subprocess.run(
-            ["eqy", "-f", "-j", "4", "-d", "proof", config],
+            ["eqy", "-f", "-j", str(jobs), "-d", "proof", config],
             cwd=work,
             stdout=subprocess.PIPE,
             stderr=subprocess.STDOUT,
@@ -68,12 +69,15 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--build", default="build/mutant-proofs")
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--jobs", type=int, default=4, help="processes of each proof")
+    parser.add_argument("--only", default="", help="regular expression on mutant ids")
     options = parser.parse_args()
 
     root = os.getcwd()
     build = os.path.abspath(options.build)
     rows = {row["id"]: row for row in read_table(options.table)}
     configs = sorted(glob.glob(os.path.join(HERE, "*.eqy")))
+    configs = [c for c in configs if re.search(options.only, os.path.basename(c)[: -len(".eqy")])]
     if not configs:
         sys.exit("no proofs found")
 
@@ -81,7 +85,7 @@ def main():
     for config in configs:
         ident = os.path.splitext(os.path.basename(config))[0]
         start = time.time()
-        status = prove(rows[ident], root, build, options.timeout) if ident in rows else "not in table"
+        status = prove(rows[ident], root, build, options.timeout, options.jobs) if ident in rows else "not in table"
         failed += status != "proved"
         print(f"{ident} {status} {time.time() - start:.0f} s", flush=True)
     print(f"{len(configs) - failed} passed, {failed} failed")

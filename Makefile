@@ -174,7 +174,7 @@ mutants:
 # are checked against the results of make test once it is done.
 .PHONY: ci
 ci:
-	LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/ci.py --build $(BUILD)/ci --jobs $(JOBS) \
+	@LIA_SIM_TEMPLATE='$(SIM_TEMPLATE)' python3 dv/ci.py --build $(BUILD)/ci --jobs $(JOBS) \
 	  --commands 'lint=$(LINT_TARGETS)' --commands 'elab=$(ELAB_TARGETS)' \
 	  --commands 'formal=$(FORMAL_TARGETS)' --commands 'mutant-proofs=$(MUTANT_PROOF_TARGETS)' \
 	  --test '$(TEST_ARGS)' --coverage '$(COVERAGE_ARGS)' --mutants '$(MUTANT_ARGS)'

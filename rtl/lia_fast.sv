@@ -234,12 +234,13 @@ module lia_fast
       next.l1a_count = l1a_seen ? l1a_count_q + L1A_NUM_W'(1) : l1a_count_q;
     end
 
+    // a resync clears only what was kept from earlier bx, so a wrong bx0 of its own bx is kept
     next.cand = '0;
-    if (!cfg.auto_resync || realign || bx0_match || bc_reset_seen || resync_seen) begin
+    if (!cfg.auto_resync || realign || bx0_match || bc_reset_seen) begin
       next.cand = '0;
     end else if (bx0_wrong) begin
       next.cand = {1'b1, BXN_W'(0)};
-    end else if (cand_keep) begin
+    end else if (cand_keep && !resync_seen) begin
       next.cand = {1'b1, cand_age_plus_one[BXN_W-1:0]};
     end
     return next;

@@ -90,9 +90,10 @@ bxn(m)              offset if BC reset or realignment, else the wrapped incremen
 BX0 match           BX0 and (BC reset or increment equal to the offset)
 realignment         auto resync, mismatching BX0, no resync, candidate age + 1
                     equal to the orbit length
-candidate           cleared by auto resync off, realignment, matching BX0, BC reset
-                    or resync, set to age 0 by another mismatching BX0, aged while
-                    age + 1 is below the orbit length, otherwise cleared
+candidate           cleared by auto resync off, realignment, matching BX0 or BC
+                    reset, set to age 0 by another mismatching BX0 (also with a
+                    resync), aged while age + 1 is below the orbit length and no
+                    resync came, otherwise cleared
 L1A number          offset if resync, else the counter
 L1A counter         number, plus one if an L1A is dated to BX m
 error flag          (flag and not resync) or mismatching BX0

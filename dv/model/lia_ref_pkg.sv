@@ -8,5 +8,6 @@ package lia_ref_pkg;
   `include "lia_ref_regs.svh"
   `include "lia_ref_trigger.svh"
   `include "lia_ref_readout.svh"
+  `include "lia_ref_spy.svh"
 
 endpackage

@@ -44,6 +44,7 @@ module lia_tb_scoreboard
   lia_ref_fast fast;
   lia_ref_trigger trigger;
   lia_ref_readout readout;
+  lia_ref_spy spy;
 
   // configuration writes by BX of effect, configuration in effect per BX
   write_t scheduled[int][$];
@@ -54,6 +55,8 @@ module lia_tb_scoreboard
   // observed and expected trigger words
   bit [31:0] lct_seen[int];
   bit [31:0] lct_by_pretrig[int];
+  bit [31:0] lct_sent[int];
+  int lct_sent_pretrig[int];
   int lct_waiting[$];
   change_t trigger_changes[$];
   lia_ref_bx_t records[int];
@@ -97,6 +100,7 @@ module lia_tb_scoreboard
     fast = new(cfg);
     trigger = new(cfg);
     readout = new(NUM_SLICES);
+    spy = new();
     restart();
   end
 
@@ -117,11 +121,14 @@ module lia_tb_scoreboard
     fast.reset();
     trigger.reset();
     readout.reset();
+    spy.reset();
     scheduled.delete();
     cfg_at.delete();
     cfg_changes.delete();
     lct_seen.delete();
     lct_by_pretrig.delete();
+    lct_sent.delete();
+    lct_sent_pretrig.delete();
     lct_waiting.delete();
     records.delete();
     readout_next = 0;
@@ -229,6 +236,7 @@ module lia_tb_scoreboard
       trigger.clear_automask(bits);
     end else if (addr == regs.ADDR_COMMAND) begin
       if (entry.data[regs.COMMAND_INJECT_FIRE]) trigger.fire_inject(bx);
+      if (entry.data[regs.COMMAND_SPY_ARM]) spy.arm(bx);
       if (entry.data[regs.COMMAND_CLEAR_UPSET]) upset_event(8 * bx, 0);
     end
   endfunction
@@ -272,9 +280,30 @@ module lia_tb_scoreboard
     // cycles before the notice, and with a clear that takes effect in that BX.
     readout.step_bx(bx, hits, word, records[bx], upset_at(8 * bx + 9));
     if (lct_by_pretrig.exists(bx - 1100)) lct_by_pretrig.delete(bx - 1100);
+    step_spy(bx);
     if (trigger.automask_for_bx.exists(bx) && trigger.automask_for_bx[bx] != '0)
       automask_at[bx] = trigger.automask_for_bx[bx];
     if (automask_at.exists(bx - 4096)) automask_at.delete(bx - 4096);
+  endfunction
+
+  // spy model, one BX once its LCT word and the edges it stores are known
+  function automatic void step_spy(int bx);
+    bit [MAX_CHANNELS-1:0] hits;
+    bit [MAX_CHANNELS-1:0] raw = '0;
+    bit [31:0] word = '0;
+    int pretrig = -1;
+    int stored = bx - lia_ref_spy::STORE_LAG;
+    if (stored >= 0 && !trigger.get_hits(stored, hits, raw))
+      fail($sformatf("trigger model has no edges of BX %0d for the spy", stored));
+    if (lct_sent.exists(bx)) begin
+      word = lct_sent[bx];
+      pretrig = lct_sent_pretrig[bx];
+      lct_sent.delete(bx);
+      lct_sent_pretrig.delete(bx);
+    end else begin
+      fail($sformatf("no LCT word of BX %0d for the spy", bx));
+    end
+    spy.step(bx, cfg_of(bx).cfg, records[bx].bxn, word, pretrig, raw);
   endfunction
 
   // every change that frees o_lct of BX bx is in effect by BX bx + LCT_LAG
@@ -289,11 +318,16 @@ module lia_tb_scoreboard
 
       // the ring keeps what was sent, in the bin of the drift delay in effect two BX earlier
       if (in_change_window(bx)) begin
-        lct_by_pretrig[bx-int'(cfg_of(bx-2).cfg.drift_delay)-4] = lct_seen[bx];
+        pretrig = bx - int'(cfg_of(bx - 2).cfg.drift_delay) - 4;
+        lct_by_pretrig[pretrig] = lct_seen[bx];
+        lct_sent[bx] = lct_seen[bx];
+        lct_sent_pretrig[bx] = pretrig;
         lct_skipped++;
         continue;
       end
       lct_by_pretrig[pretrig] = word;
+      lct_sent[bx] = word;
+      lct_sent_pretrig[bx] = pretrig;
       lct_compared++;
       if (word != 0) lct_nonzero++;
       if (lct_seen[bx] !== word)

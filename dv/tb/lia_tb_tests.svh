@@ -729,19 +729,64 @@ task automatic test_cfg_counters();
   finish_test(1, 1);
 endtask
 
+// SPY_STATUS, the spy bits of STATUS and every known slot against the spy model, once the model has
+// passed the BX of the reads. No arm may take effect in the meantime.
+task automatic spy_expect(output int rows, output int hits);
+  bit [31:0] spy_status;
+  bit [31:0] status;
+  bit [31:0] data[16][$];
+  bit [31:0] expected;
+  bit [31:0] defined;
+  int read_bx;
+  read_reg(u_sb.regs.ADDR_SPY_STATUS, spy_status);
+  read_reg(u_sb.regs.ADDR_STATUS, status);
+  if (!spy_status[0])
+    for (int slot = 0; slot < 16; slot++)
+      u_jtag.reg_read_block(u_sb.regs.ADDR_SPY_DATA + 32 * slot, 3 * NUM_SLICES, data[slot]);
+  read_bx = current_bx();
+  while (u_sb.readout_next <= read_bx) wait_bx(1);
+
+  u_sb.spy.status(expected, defined);
+  check((spy_status & defined) === (expected & defined), $sformatf(
+        "SPY_STATUS %08x, model %08x (armed in BX %0d, trigger BX %0d, last BX %0d)",
+        spy_status,
+        expected,
+        u_sb.spy.first_bx,
+        u_sb.spy.trigger_bx,
+        u_sb.spy.last_bx
+        ));
+  check(status[10:9] === expected[1:0], $sformatf(
+        "STATUS %08x, spy model armed %b done %b", status, expected[0], expected[1]));
+  rows = 0;
+  hits = 0;
+  if (spy_status[0] || expected[0]) return;
+  for (int slot = 0; slot < 16; slot++) begin
+    bit [31:0] word;
+    int bx;
+    if (!u_sb.spy.data(slot, 0, word, bx)) continue;
+    foreach (data[slot][w]) begin
+      void'(u_sb.spy.data(slot, w, word, bx));
+      check(
+          data[slot][w] === word, $sformatf(
+          "SPY_DATA slot %0d (BX %0d) word %0d: %08x, model %08x", slot, bx, w, data[slot][w], word
+          ));
+      if (bx >= u_sb.spy.first_bx) hits += $countones(word);
+    end
+    if (bx >= u_sb.spy.first_bx) rows++;
+  end
+endtask
+
 // spy: arm, send a track, find its hits at the reported trigger slot
 task automatic spy_capture(bit [31:0] spy_ctrl, int track_bx, int key);
   bit [31:0] status;
-  bit [31:0] data[$];
   int trigger_bx = -1;
   int armed_bx;
-  bit [671:0] raw[int];
-  int post = int'(spy_ctrl[7:4]);
-  int hits_seen = 0;
+  int rows;
+  int hits;
   bit next_lct = (spy_ctrl[1:0] == 2'd1);
   write_reg(u_sb.regs.ADDR_SPY_CTRL, spy_ctrl);
   write_reg(u_sb.regs.ADDR_COMMAND, 32'h2);
-  armed_bx = current_bx();
+  armed_bx = u_sb.last_write_bx;
   read_reg(u_sb.regs.ADDR_SPY_STATUS, status);
   check(status[1:0] === 2'b01, $sformatf("SPY_STATUS %08x after arm", status));
   if (next_lct) begin
@@ -749,10 +794,6 @@ task automatic spy_capture(bit [31:0] spy_ctrl, int track_bx, int key);
     void'(chamber.add_track(track_bx, key, 0, 1));
   end
   while (current_bx() < track_bx + 40) wait_bx(1);
-  read_reg(u_sb.regs.ADDR_SPY_STATUS, status);
-  check(status[1:0] === 2'b10, $sformatf("SPY_STATUS %08x after the trigger", status));
-  read_reg(u_sb.regs.ADDR_STATUS, data[0]);
-  check(data[0][10:9] === 2'b10, $sformatf("STATUS %08x after the trigger", data[0]));
   if (next_lct) begin
     for (int bx = armed_bx; bx < current_bx() - 30 && trigger_bx < 0; bx++) begin
       bit [31:0] word;
@@ -761,26 +802,19 @@ task automatic spy_capture(bit [31:0] spy_ctrl, int track_bx, int key);
     end
   end else trigger_bx = track_bx;
   check(trigger_bx >= 0, "model has no LCT for the spy track");
-  check(int'(status[7:4]) == trigger_bx % 16, $sformatf(
-        "trigger slot %0d, trigger BX %0d", status[7:4], trigger_bx));
-  for (int bx = trigger_bx - 1; bx <= trigger_bx + post; bx++) begin
-    bit [671:0] hits;
-    check(u_sb.trigger.get_hits(bx, hits, raw[bx]), $sformatf("model has no raw edges of BX %0d", bx
-          ));
-  end
-  for (int bx = trigger_bx - 1; bx <= trigger_bx + post; bx++) begin
-    u_jtag.reg_read_block(u_sb.regs.ADDR_SPY_DATA + 32 * (bx % 16), 3 * NUM_SLICES, data);
-    foreach (data[w]) begin
-      check(data[w] === raw[bx][32*w+:32], $sformatf(
-            "SPY_DATA BX %0d word %0d: %08x, model %08x", bx, w, data[w], raw[bx][32*w+:32]));
-      hits_seen += $countones(data[w]);
-    end
-  end
-  check(hits_seen >= 6, $sformatf(
-        "spy holds %0d hits of the track (trigger BX %0d, track BX %0d)",
-        hits_seen,
-        trigger_bx,
-        track_bx
+  spy_expect(rows, hits);
+  $display("spy capture: armed in BX %0d, trigger BX %0d, last BX %0d, %0d rows, %0d hits",
+           armed_bx, u_sb.spy.trigger_bx, u_sb.spy.last_bx, rows, hits);
+  check(u_sb.spy.done && u_sb.spy.first_bx == armed_bx && u_sb.spy.trigger_bx == trigger_bx,
+        $sformatf(
+        "spy model armed in BX %0d with trigger BX %0d, test has %0d and %0d",
+        u_sb.spy.first_bx,
+        u_sb.spy.trigger_bx,
+        armed_bx,
+        trigger_bx
+        ));
+  check(hits >= 6, $sformatf(
+        "spy holds %0d hits of the track (trigger BX %0d, track BX %0d)", hits, trigger_bx, track_bx
         ));
 endtask
 

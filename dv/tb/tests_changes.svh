@@ -677,47 +677,23 @@ task automatic test_fast_orbit_change();
   finish_test(1, 1);
 endtask
 
-// SPY_STATUS after a capture, then every slot stored since the arm against the model's edges
+// a finished capture against the spy model, whose arm, trigger and last BX stored must be those the
+// test worked out
 task automatic spy_check_rows(int armed_bx, int trigger_bx, int post, output int rows,
                               output int hits);
-  bit [31:0] status;
-  bit [31:0] data[$];
-  bit [671:0] raw[16];
-  int slot_bx[16];
-  int last = trigger_bx + post;
-  read_reg(u_sb.regs.ADDR_SPY_STATUS, status);
-  check(status[1:0] === 2'b10, $sformatf("SPY_STATUS %08x after the capture", status));
-  check(int'(status[7:4]) == trigger_bx % 16, $sformatf(
-        "trigger slot %0d, trigger BX %0d", status[7:4], trigger_bx));
-  check(int'(status[11:8]) == (last + 1) % 16, $sformatf(
-        "next write slot %0d, last BX stored %0d", status[11:8], last));
-  read_reg(u_sb.regs.ADDR_STATUS, status);
-  check(status[10:9] === 2'b10, $sformatf("STATUS %08x after the capture", status));
-  for (int slot = 0; slot < 16; slot++) begin
-    bit [671:0] hit_vector;
-    slot_bx[slot] = last - (last - slot) % 16;
-    if (slot_bx[slot] < armed_bx) continue;
-    check(u_sb.trigger.get_hits(slot_bx[slot], hit_vector, raw[slot]), $sformatf(
-          "model has no raw edges of BX %0d", slot_bx[slot]));
-  end
-  rows = 0;
-  hits = 0;
-  for (int slot = 0; slot < 16; slot++) begin
-    if (slot_bx[slot] < armed_bx) continue;
-    u_jtag.reg_read_block(u_sb.regs.ADDR_SPY_DATA + 32 * slot, 3 * NUM_SLICES, data);
-    foreach (data[w]) begin
-      check(data[w] === raw[slot][32*w+:32], $sformatf(
-            "SPY_DATA slot %0d (BX %0d) word %0d: %08x, model %08x",
-            slot,
-            slot_bx[slot],
-            w,
-            data[w],
-            raw[slot][32*w+:32]
-            ));
-      hits += $countones(data[w]);
-    end
-    rows++;
-  end
+  spy_expect(rows, hits);
+  check(
+      u_sb.spy.done && u_sb.spy.first_bx == armed_bx && u_sb.spy.trigger_bx == trigger_bx &&
+        u_sb.spy.last_bx == trigger_bx + post,
+      $sformatf(
+      "spy model armed in BX %0d, trigger BX %0d, last BX %0d; test has %0d, %0d and %0d",
+      u_sb.spy.first_bx,
+      u_sb.spy.trigger_bx,
+      u_sb.spy.last_bx,
+      armed_bx,
+      trigger_bx,
+      trigger_bx + post
+      ));
 endtask
 
 // first BX from bx on with the given BXN, from the fast-control model

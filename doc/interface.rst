@@ -374,7 +374,7 @@ in which an L1A reaches the readout still counts as pending for that L1A.
 
 ``o_busy`` is high while six or more events are pending. It rises in phase 5 of BX ``l + 1`` after the
 L1A of BX ``l`` that makes the sixth pending event, and falls in the cycle after the last word of an event
-that leaves five. A trigger source that issues no L1A later than two BX after it sees ``o_busy`` high never
+that leaves five. A trigger source that issues no L1A later than one BX after it sees ``o_busy`` high never
 has more than eight events pending, so no event overflows and none is lost.
 
 Event format
@@ -756,7 +756,8 @@ The first BX stored is the one in which the arm takes effect, and an LCT word on
 counts as after arming. Storing stops once BX ``t + spy_post`` has been stored, or at once if it already
 was. The spy is then done
 and no longer armed, and SPY_STATUS gives the slot of ``t``. With the default ``spy_post`` of 4 and drift
-delays up to 9 the capture holds the pre-trigger BX of the triggering LCT. SPY_DATA is meaningful only
+delays up to 9 the capture holds the pre-trigger BX of the triggering LCT when that BX is not before the
+arm. SPY_DATA is meaningful only
 while the spy is not armed.
 
 Resets

@@ -366,11 +366,12 @@ every event keeps the values it was copied with.
 Events and the derandomizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every L1A becomes exactly one event in order, unless it is lost. When 32 events are pending it is
-lost: it makes no event, is counted, and sets the lost flag of the next event. Otherwise, when eight
-events with data are pending, it becomes an empty event with the overflow flag. An event is pending from
-the L1A until the last word of its trailer is accepted. An event whose last word is accepted in the cycle
-in which an L1A reaches the readout still counts as pending for that L1A.
+Every L1A becomes exactly one event in order, unless it is lost. When 32 events are pending it is lost: it
+makes no event, is counted, and sets the lost flag of the next event. Otherwise, when eight events with data
+are pending, it becomes an empty event with the overflow flag. An event is pending from the L1A until the
+last word of its trailer is accepted. An L1A dated to BX ``l`` reaches the readout in phase 4 of BX
+``l + 1``. An event whose last word is accepted in the cycle in which an L1A reaches the readout still
+counts as pending for that L1A.
 
 ``o_busy`` is high while six or more events are pending. It rises in phase 5 of BX ``l + 1`` after the
 L1A of BX ``l`` that makes the sixth pending event, and falls in the cycle after the last word of an event
@@ -437,15 +438,16 @@ dump mode.
      - local: the slices that hold any wire group within two of the key of a valid LCT among the event's
        LCT words
 
-The flags in H2 are ``overflow`` (the event is empty because eight events with data were pending),
-``lost`` (an L1A was lost since the previous event was created), ``bx0_error`` (the sticky BX0 error flag
-when the L1A arrived) and ``upset`` (the sticky configuration upset flag when the L1A arrived). For an L1A
-dated to BX ``l``, ``upset`` is set when a configuration correction came in a cycle up to phase 1 of BX
-``l + 1`` and no clear of the flag took effect after that cycle and by BX ``l + 1``. The upset flag is
-triplicated, so an upset of the flag itself is corrected in the next cycle and reaches no header. The
-correction pulses that set it and count in CNT_UPSET are held once, because an upset of one of them lasts
-a single cycle and adds at most one count, and the flag it sets reports an upset that did happen. An
-overflow event is H0, H1, H2, T0 and T1 with a word count of 5.
+The flags in H2 are ``overflow`` (the event is empty because eight events with data were pending), ``lost``
+(an L1A was lost since the previous event was created), ``bx0_error`` (the sticky BX0 error flag when the
+L1A arrived, including a BX0 error of the L1A's own BX) and ``upset`` (the sticky configuration upset flag
+when the L1A arrived). For an L1A dated to BX ``l``, ``upset`` is set when a configuration correction came
+in a cycle up to phase 1 of BX ``l + 1`` and no clear of the flag took effect after that cycle and by BX
+``l + 1``. The upset flag is triplicated, so an upset of the flag itself is corrected in the next cycle and
+reaches no header. The correction pulses that set it and count in CNT_UPSET are held once, because an upset
+of one of them lasts a single cycle and adds at most one count, and the flag it sets reports an upset that
+did happen. An overflow event is H0, H1, H2, T0 and T1 with a word count of 5. Its H2 carries the
+``dump_mode``, ``pre_bins`` and ``window`` that a data event of the same L1A would use.
 
 T1 is the CRC-32 of IEEE 802.3 over the words H0 to T0. It equals zlib's ``crc32`` of the byte string in
 which each word is taken little-endian (least significant byte first).
@@ -751,14 +753,14 @@ Raw-hit spy
 
 While armed, the spy stores ``E(m)`` of every BX in slot ``m mod 16``. The trigger BX ``t`` depends on
 ``spy_trigger``: 0 is the BX in which the arm takes effect, 1 is the pre-trigger BX of the first LCT word
-with a valid ``lct0`` after arming, 2 is the first BX with ``bxn(m) == spy_bxn``, and 3 never triggers.
-The first BX stored is the one in which the arm takes effect, and an LCT word on ``o_lct`` in that BX
-counts as after arming. Storing stops once BX ``t + spy_post`` has been stored, or at once if it already
-was. The spy is then done
-and no longer armed, and SPY_STATUS gives the slot of ``t``. With the default ``spy_post`` of 4 and drift
-delays up to 9 the capture holds the pre-trigger BX of the triggering LCT when that BX is not before the
-arm. SPY_DATA is meaningful only
-while the spy is not armed.
+with a valid ``lct0`` after arming, 2 is the first BX with ``bxn(m) == spy_bxn``, and 3 never triggers. The
+first BX stored is the one in which the arm takes effect, and an LCT word on ``o_lct`` in that BX counts as
+after arming. An arm while armed starts the capture again from the BX in which it takes effect. Storing
+stops once BX ``t + spy_post`` has been stored, or at once if it already was. If it already was, the last BX
+stored is ``v - 2`` for an LCT word on ``o_lct`` in BX ``v``, or the BX in which the arm takes effect if
+that is later. The spy is then done and no longer armed, and SPY_STATUS gives the slot of ``t``. With the
+default ``spy_post`` of 4 and drift delays up to 9 the capture holds the pre-trigger BX of the triggering
+LCT when that BX is not before the arm. SPY_DATA is meaningful only while the spy is not armed.
 
 Resets
 ------
@@ -801,7 +803,8 @@ Requests that meet
        one-shots". A change of the envelopes, a threshold, the trigger or preference mode, the drift
        delay, the stretch, the lockout, the ghost distance, the filter width or a phase delay that takes
        effect in BX ``B`` may lose or malform the LCTs on ``o_lct`` in BX ``v`` with ``v - d - 4`` in
-       ``B - 20`` to ``B - 1``, where ``d`` is the drift delay before or after the change. Every other
+       ``B - 20`` to ``B - 1``, where ``d`` is the drift delay before or after the change, and
+       CNT_PRETRIG may count or miss the pre-triggers of BX ``B - 20`` to ``B - 1``. Every other
        LCT follows the algorithm. The ring stores the word sent on ``o_lct`` in BX ``v`` as the LCT word
        of bin ``v - d - 4``, with the drift delay ``d`` in effect in BX ``v - 2``.
    * - Configuration change with events pending

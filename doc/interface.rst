@@ -100,8 +100,9 @@ Wire inputs and edge dating
 
 The delayed sample ``a`` of a channel is its pin sample ``a - D``, where ``D`` (0 to 7) is the phase delay
 of its group. With the filter width ``W`` (``filter_width`` clamped to 1 to 8, so 0 acts as 1) the filtered
-level is ``f(a) = 1`` when delayed samples ``a - W + 1`` to ``a`` are all 1. A leading edge is accepted at
-``a`` when ``f(a) = 1`` and ``f(a - 1) = 0``, and its BX is ``a / 8``. A pulse that starts at pin sample
+level is ``f(a) = 1`` when delayed samples ``a - W + 1`` to ``a`` are all 1. The phase delay and filter
+width that apply to delayed sample ``a`` are those in effect during BX ``a / 8``. A leading edge is accepted
+at ``a`` when ``f(a) = 1`` and ``f(a - 1) = 0``, and its BX is ``a / 8``. A pulse that starts at pin sample
 ``s`` and stays high for at least ``W`` samples is therefore accepted at ``s + D + W - 1``. A shorter pulse
 is lost, and a low sample inside a longer pulse makes a new edge when the level has been high for ``W``
 samples again.
@@ -123,9 +124,10 @@ in every slice ``s`` whose bit is set in ``inject_slices``. With key wire group 
 layer ``L`` is hit at wire group ``k + off(L)`` where this lies inside the chamber. The offsets are -2, -1,
 0, 0, +1, +2 on layers 0 to 5 for the collision track and 0 on every layer for the accelerator track. The
 pattern mode injects the ``INJECT_PATTERN`` registers. A write of COMMAND bit 0 that takes effect in BX
-``k`` fires for BX ``k + 1 + inject_delay``, and is dropped when the mode is off. A test pulse dated to BX ``t`` fires for BX
-``t + 1 + inject_delay`` when ``inject_on_test_pulse`` is set. A fire that arrives while an earlier one is
-still waiting replaces it. Nothing fires while the mode is off.
+``k`` fires for BX ``k + 1 + inject_delay``, and is dropped when the mode is off. A test pulse dated to BX
+``t`` fires for BX ``t + 1 + inject_delay`` when ``inject_on_test_pulse`` is set. A COMMAND fire that takes
+effect in BX ``k`` replaces a waiting fire for BX ``k - 1`` or later, and a test pulse dated to BX ``t`` one
+for BX ``t + 1`` or later. Nothing fires while the mode is off.
 
 Each channel has a one-shot of ``S`` BX (``stretch`` clamped to 1 to 15) with a lockout of ``K`` BX
 (``lockout`` clamped to 1 to 3). A hit ``H(c, m)`` qualifies when it is injected, or when one of the
@@ -152,9 +154,13 @@ every boundary.
 * When ``f`` was 1 at every delayed sample of half-window ``j``, the bit is set at its end and masks from
   BX ``(j + 1) HW``.
 
-A channel that becomes hot or stuck is therefore masked within ``automask_window`` BX of its onset.
-Counting goes on while ``automask_enable`` is clear, but no bit is set then. The bits are sticky status and are cleared by writing
-1 to them in the AUTOMASK registers. A bit that detection sets in the cycle of the clear stays set.
+A channel that becomes hot or stuck is therefore masked within ``automask_window`` BX of its onset. Counting
+goes on while ``automask_enable`` is clear, but no bit is set then. For BX ``m`` the enable and the
+threshold in effect during BX ``m + 1`` are used, the stuck test of a half-window counting as made on its
+last BX, and the half-window that starts at BX ``b`` uses the window in effect during BX ``b``. The bits are
+sticky status and are cleared by writing 1 to them in the AUTOMASK registers. A clear that takes effect in
+BX ``k`` applies from BX ``k - 1``, and a detection on BX ``k - 1`` sets the bit again after it. A bit that
+detection sets in the cycle of the clear stays set.
 
 The half-window position, length and last-BX mark are triplicated and corrected in the next cycle, so an upset
 never moves a half-window boundary. Each channel's count and low-seen bit carry an even parity bit. In a cycle

@@ -431,7 +431,7 @@ ignore writes. RW registers are triplicated and reset to the values shown.
    * - 0x0003
      - COMMAND
      - WO
-     - [0] clear upset flag
+     - [0] clear upset flag. COMMAND reads as zero.
    * - 0x0010
      - INPUT_CTRL
      - RW

@@ -445,7 +445,7 @@ ignore writes. RW registers are triplicated and reset to the values shown.
    * - 0x0003
      - COMMAND
      - WO
-     - [0] clear upset flag, [1] ``clear_sync_error``, [2] ``clear_format_error``
+     - [0] clear upset flag, [1] ``clear_sync_error``, [2] ``clear_format_error``. COMMAND reads as zero.
    * - 0x0010
      - ALCT_CTRL
      - RW

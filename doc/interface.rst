@@ -655,7 +655,7 @@ ignore writes. RW registers are triplicated and reset to the values shown.
    * - 0x0003
      - COMMAND
      - WO
-     - [0] fire injector, [1] arm spy, [2] clear upset flag
+     - [0] fire injector, [1] arm spy, [2] clear upset flag. COMMAND reads as zero.
    * - 0x0010
      - INPUT_CTRL
      - RW
@@ -664,7 +664,7 @@ ignore writes. RW registers are triplicated and reset to the values shown.
      - INJECT_CTRL
      - RW
      - [1:0] inject_mode (0), [2] inject_on_test_pulse (0), [7:4] inject_key (5), [14:8] inject_slices
-       (all), [23:16] inject_delay (0)
+       (0x7F in every build), [23:16] inject_delay (0)
    * - 0x0012
      - AUTOMASK_CTRL
      - RW
@@ -745,14 +745,19 @@ ignore writes. RW registers are triplicated and reset to the values shown.
      - raw edge word w (channels 32w to 32w+31) of the BX in spy slot ``slot`` (0 to 15)
 
 The strobe index ``i`` is 0 for BX0, 1 for BC reset, 2 for L1A, 3 for resync and 4 for test pulse. The
-counters are 32 bits and saturate. A write of any value clears a counter, and a clear wins over an
-increment in the same cycle. CNT_PRETRIG counts BX with at least one pre-trigger, CNT_LCT counts valid
-LCTs on ``o_lct``, CNT_L1A counts accepted L1A strobes, CNT_EVENTS_SENT counts events whose last word was
-accepted, CNT_UPSET counts cycles with a configuration correction and CNT_AUTOMASKED counts channels newly
-masked by automatic detection. A counter takes the pre-triggers of BX ``n`` in BX ``n + 2`` and an LCT in
+counters are 32 bits and saturate. A write of any value clears a counter, and a clear wins over an increment
+in the same cycle. CNT_PRETRIG counts BX with at least one pre-trigger, CNT_LCT counts valid LCTs on
+``o_lct``, CNT_L1A counts accepted L1A strobes, CNT_EVENTS_SENT counts events whose last word was accepted,
+CNT_UPSET counts cycles with a configuration correction and CNT_AUTOMASKED counts channels newly masked by
+automatic detection. A clear that takes effect in BX ``B`` removes the counts taken before cycle ``8 B`` and
+keeps those taken from then on. A counter takes the pre-triggers of BX ``n`` in BX ``n + 2`` and an LCT in
 the BX in which it is on ``o_lct``, so a clear that takes effect in BX ``B`` keeps every pre-trigger of BX
-``B - 2`` on and every LCT sent from BX ``B`` on. The register header ``sw/lia_alct_regs.h`` lists the same
-addresses and fields for software.
+``B - 2`` on and every LCT sent from BX ``B`` on. CNT_OVERFLOW and CNT_LOST take an L1A dated to BX ``l`` in
+BX ``l + 1``, CNT_BX0_ERROR takes a BX0 error of BX ``m`` in BX ``m + 1``, and CNT_AUTOMASKED takes a
+detection on BX ``m`` in BX ``m + 2``. CNT_L1A, CNT_GLITCH and CNT_TOO_WIDE take a strobe accepted, or a
+glitch or too-wide pulse decided, at pin sample ``a`` in cycle ``a + 4``. CNT_EVENTS_SENT takes an event in
+the cycle after its last word is accepted, and CNT_UPSET takes a correction in the cycle in which it is
+made. The register header ``sw/lia_alct_regs.h`` lists the same addresses and fields for software.
 
 Raw-hit spy
 -----------

@@ -514,8 +514,8 @@ after reset as given in "Triad decoding and resynchronization", so a triad in pr
 released is dropped.
 
 A TAP reset, by ``i_trst_n`` or by five TCK with TMS high, resets the TAP controller, its instruction and
-its shift state alone. Configuration, counters and the trigger path keep running, and a TAP access can
-start in the first TCK cycle after it.
+its shift state alone. ``i_rst_n`` sets the address to 0, and a TAP reset keeps it. Configuration, counters
+and the trigger path keep running, and a TAP access can start in the first TCK cycle after it.
 
 Requests that meet
 ------------------

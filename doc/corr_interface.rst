@@ -557,9 +557,9 @@ strobe, a segment sample or a TCK edge sampled in cycle 0 is taken as usual, so 
 of capture BX 0, and pin sample ``-1`` that it is compared with reads as zero. After reset no segment is
 delivered before capture BX 0, and the BXN check starts as given in "BXN check".
 
-A TAP reset, by ``i_trst_n`` or by five TCK with TMS high, resets the TAP controller, its instruction and its
-shift state alone. Configuration, counters and the trigger path keep running, and a TAP access can start in
-the first TCK cycle after it.
+A TAP reset, by ``i_trst_n`` or by five TCK with TMS high, resets the TAP controller, its instruction and
+its shift state alone. ``i_rst_n`` sets the address to 0, and a TAP reset keeps it. Configuration, counters
+and the trigger path keep running, and a TAP access can start in the first TCK cycle after it.
 
 Requests that meet
 ------------------

@@ -85,9 +85,10 @@ that ends the cycle. The synchronizers are reset, so samples before cycle 0 read
 TAP pin acts while ``i_rst_n`` is low.
 
 The BX counter value ``bxn(m)`` is 12 bits. It is 0 in BX 0. It counts up by one per BX and returns to 0
-after ``orbit_length - 1`` (a value at or above ``orbit_length - 1`` is followed by 0). A BC reset dated to
-BX ``m`` makes ``bxn(m) = bxn_offset``, and counting continues from there. An automatic resync does the
-same in the BX of the BX0 that causes it.
+after ``orbit_length - 1`` (a value at or above ``orbit_length - 1`` is followed by 0). An ``orbit_length``
+of 0 keeps ``bxn`` at 0 in every BX but that of a BC reset, and no automatic resync realigns then. A BC
+reset dated to BX ``m`` makes ``bxn(m) = bxn_offset``, and counting continues from there. An automatic
+resync does the same in the BX of the BX0 that causes it.
 
 The strobes of BX ``m`` are dated in BX ``m + 1``, and ``bxn(m)`` is formed then. The ``orbit_length``
 and ``bxn_offset`` that apply to BX ``m`` are therefore the values in effect during BX ``m + 1``. This
@@ -294,11 +295,13 @@ Each strobe passes a synchronizer and a filter with ``Wmin`` = ``strobe_min_widt
 ``Wmax`` = ``strobe_max_width`` clamped to ``Wmin`` to 15. While idle, the filter counts consecutive high
 samples. At ``Wmin`` of them the strobe is accepted at that sample ``a`` and acts once, dated to BX
 ``a / 8``. A run of fewer high samples that ends low is a glitch, which is counted and does nothing. After
-acceptance the filter returns to idle only when the input has been low for ``Wmin`` consecutive samples,
-so a bounce shorter than that does not act again. A pulse that stays high for more than ``Wmax``
-consecutive samples is too wide. It is counted once and has still acted once. Nominal strobes of four
-samples on consecutive BX act twice. With a minimum width of three or less two strobes of one kind can
-be accepted in one BX. They act once, as a single strobe of that BX, and each is counted as accepted.
+acceptance the filter returns to idle only when the input has been low for ``Wmin`` consecutive samples, so
+a bounce shorter than that does not act again. A pulse that stays high for more than ``Wmax`` consecutive
+samples is too wide. It is counted once per acceptance, also when the strobe bounces and stays high again
+before the filter is idle, and has still acted once. Nominal strobes of four samples on consecutive BX act
+twice. With a minimum width of three or less two strobes of one kind can be accepted in one BX. They act
+once, as a single strobe of that BX, and each is counted as accepted. The widths must be changed only while
+the strobes are low, because a pulse in progress during a change is filtered in no specified way.
 
 The synchronizer and the filter of each strobe are held three times. Each copy of the filter takes the
 samples of its own synchronizer and steps from the majority of the three copies, so a transition reaches
@@ -499,7 +502,8 @@ falling edges, all as seen through the synchronizers. The instruction register i
    * - 0x5
      - WRITE_INC
      - 32
-     - As WRITE, then the address increments.
+     - As WRITE, then the address increments. A WRITE_INC that is not committed writes nothing and leaves
+       the address.
    * - 0x6
      - READ_INC
      - 32
@@ -784,7 +788,8 @@ Before that edge they hold whatever the flops powered up with. A strobe, a wire 
 accepted as usual.
 
 A TAP reset, by ``i_trst_n`` or by five TCK with TMS high, resets the TAP controller, its instruction and
-its shift state. A TAP access can start in the first TCK cycle after it.
+its shift state. ``i_rst_n`` sets the address to 0, and a TAP reset keeps it. A TAP access can start in the
+first TCK cycle after it.
 
 Requests that meet
 ------------------

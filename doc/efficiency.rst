@@ -33,15 +33,15 @@ and at least four layers lie inside an envelope. With ``N`` live layers the timi
 Expected values
 ---------------
 
-The first column follows from the formula. The second comes from a Monte Carlo calculation of the same
-law together with the geometry of the chamber model (collision tracks with slopes up to 0.66 wire group
-per layer, uniform keys over the 112 wire groups, a missing-layer probability of 2%, the dead layer
-rotating over the six layers from track to track), the power-up envelopes, the pre-trigger and
-validation rules and ghost cancellation over the neighbouring keys. A track counts as found when a
-survivor lies within one wire group of its key. The calculation is ``dv/targets/efficiency_expectation.py``
-(standard Python, run with its defaults of seed 1 and 60,000 tracks per column), so its statistical error
-is about 0.05% on the total. The noise column adds channel noise of 0.1% per BX,
-stretched like hits, around the track.
+The first column follows from the formula. The second comes from a Monte Carlo calculation of the same law
+together with the geometry of the chamber model (collision tracks with slopes of 0 to 0.66 wire group per
+layer, the wire group rising with the layer as in the collision envelope, uniform keys over the 112 wire
+groups, a missing-layer probability of 2%, the dead layer rotating over the six layers from track to track),
+the power-up envelopes, the pre-trigger and validation rules and ghost cancellation over the neighbouring
+keys. A track counts as found when a survivor lies within one wire group of its key. The calculation is
+``dv/targets/efficiency_expectation.py`` (standard Python, run with its defaults of seed 1 and 60,000 tracks
+per column), so its statistical error is about 0.05% on the total. The noise column adds channel noise of
+0.1% per BX, stretched like hits, around the track.
 
 .. list-table::
    :header-rows: 1

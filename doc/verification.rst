@@ -175,6 +175,10 @@ Fast-control and configuration tests
      - Auto resync on, BX0 every orbit of 200 BX and one stray BX0. Counted once, no BXN change.
    * - ``fast_slip``
      - Auto resync on, the BX0 phase slips by 7 BX. Two errors, realignment one orbit after the slip.
+   * - ``fast_resync_bx0_candidate``
+     - Auto resync on, orbit of 27. A resync in the BX of a mismatching BX0 (sampled before and after
+       it), one or two BX before it, or in the BX of the next one an orbit later, which then only
+       becomes the candidate. H1 of an L1A two BX after each BX0 carries the BXN of the specification.
    * - ``fast_orbit_offsets``
      - Orbit length, BXN offset and L1A offset changed, the L1A counter wrapping past 2^24, BXN wrapping
        at both orbit lengths.

@@ -348,6 +348,76 @@ task automatic test_fast_slip();
   finish_test(1, 1);
 endtask
 
+// One round on an orbit of 27 with offset 1: a BC reset, then mismatching BX0s one orbit apart from
+// 32 BX later, each followed by an L1A two BX on, and a resync lead BX after the first BX0. A lead of
+// 27 puts the resync in the BX of the second BX0, which then becomes the candidate, so a third BX0
+// realigns.
+task automatic fast_candidate_round(int lead, int bx0_phase, int resync_phase);
+  localparam int ORBIT = 27;
+  localparam int OFFSET = 1;
+  int reset_bx = current_bx() + 6;
+  int first = reset_bx + 32;
+  int count = (lead == ORBIT) ? 3 : 2;
+  int events = u_sb.dut_events.size();
+  int errors = u_sb.fast.bx0_errors;
+  int realignments = u_sb.fast.realignments;
+  int unaligned = (OFFSET + 32) % ORBIT;
+  int due[$];
+
+  // strobes
+  strobe_at(STROBE_BC_RESET, reset_bx, $urandom_range(7, 0));
+  for (int i = 0; i < count; i++) begin
+    strobe_at(STROBE_BX0, first + i * ORBIT, bx0_phase);
+    l1a_at(first + i * ORBIT + 2, $urandom_range(7, 0));
+    due.push_back(((i == count - 1) ? OFFSET + 2 : unaligned + 2) % ORBIT);
+  end
+  strobe_at(STROBE_RESYNC, first + lead, resync_phase);
+  traffic(first + (count - 1) * ORBIT + 70 - current_bx(), 30, 0);
+
+  // counter by the specification
+  for (int i = 0; i < count; i++) begin
+    lia_ref_bx_t rec;
+    int bx = first + i * ORBIT;
+    int bxn = (i == count - 1) ? OFFSET : unaligned;
+    check(u_sb.fast.get_bx(bx, rec) && rec.bxn == bxn, $sformatf(
+          "resync lead %0d: model BXN %0d in the BX of BX0 %0d, specification %0d",
+          lead,
+          rec.bxn,
+          i,
+          bxn
+          ));
+  end
+  check(u_sb.fast.realignments == realignments + 1, $sformatf(
+        "resync lead %0d: model realigned %0d times", lead, u_sb.fast.realignments - realignments));
+  check(u_sb.fast.bx0_errors == errors + count, $sformatf(
+        "resync lead %0d: model counted %0d BX0 errors", lead, u_sb.fast.bx0_errors - errors));
+
+  // H1 of each L1A
+  check(u_sb.dut_events.size() == events + count, $sformatf(
+        "resync lead %0d: %0d events for %0d L1As", lead, u_sb.dut_events.size() - events, count));
+  for (int i = 0; i < count && events + i < u_sb.dut_events.size(); i++) begin
+    bit [31:0] h1 = u_sb.dut_events[events+i][1];
+    check(h1[31:28] == 4'hB && int'(h1[11:0]) == due[i], $sformatf(
+          "resync lead %0d: H1 %08x of L1A %0d, BXN %0d due", lead, h1, i, due[i]));
+  end
+endtask
+
+// auto resync with a resync in the BX of a mismatching BX0, before it, and in the BX of the next
+task automatic test_fast_resync_bx0_candidate();
+  chamber.noise_on = 1;
+  write_reg(u_sb.regs.ADDR_ORBIT, 32'h0001_001B);
+  write_reg(u_sb.regs.ADDR_FAST_CTRL, 32'h0000_0162);
+  write_reg(u_sb.regs.ADDR_READOUT_CTRL, 32'h0001_0008);
+  fast_candidate_round(0, 1, 6);
+  fast_candidate_round(0, 6, 1);
+  fast_candidate_round(-1, $urandom_range(7, 0), $urandom_range(7, 0));
+  fast_candidate_round(-2, $urandom_range(7, 0), $urandom_range(7, 0));
+  fast_candidate_round(27, $urandom_range(7, 0), $urandom_range(7, 0));
+  drain(100);
+  expect_counter(u_sb.regs.ADDR_CNT_BX0_ERROR);
+  finish_test(1, 1);
+endtask
+
 // orbit length, BXN offset and L1A offset changed, counters wrapping
 task automatic test_fast_orbit_offsets();
   chamber.noise_on = 1;
@@ -1459,6 +1529,10 @@ task automatic run_test(string name);
     "fast_slip":
     fork
       test_fast_slip();
+    join
+    "fast_resync_bx0_candidate":
+    fork
+      test_fast_resync_bx0_candidate();
     join
     "fast_orbit_offsets":
     fork

@@ -723,6 +723,9 @@ the write.
        and a hot line and a lowered drift delay, and CNT_CLCT against the CLCTs seen on ``o_clct``.
    * - ``clct_fast``
      - BC reset with an offset, a short orbit, misplaced BX0, resync clearing the flag, automatic resync.
+   * - ``clct_fast_resync_bx0_candidate``
+     - The rounds of ``fast_resync_bx0_candidate`` with a track in every BX. The ``bxn`` field of every
+       CLCT, before and after the realignment, carries the BXN of the specification.
    * - ``clct_random``
      - Thresholds, minimum patterns, drift delay, ghost distance, pattern masks, persistence, and the
        sample phase and BX delay of enabled CFEBs changed under traffic, with a disabled CFEB, random

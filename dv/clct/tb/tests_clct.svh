@@ -1117,6 +1117,91 @@ task automatic test_clct_fast();
   finish_test(1);
 endtask
 
+// One round on an orbit of 27 with offset 1, as fast_candidate_round of the anode testbench, with a
+// track in every BX. The CLCTs carry the BXN of their pre-trigger BX, output BX less d + 6.
+task automatic clct_candidate_round(int lead, int bx0_phase, int resync_phase);
+  localparam int ORBIT = 27;
+  localparam int OFFSET = 1;
+  longint reset_bx = current_bx() + 8;
+  longint first = reset_bx + 32;
+  int count = (lead == ORBIT) ? 3 : 2;
+  longint realign = first + (count - 1) * ORBIT;
+  longint last = realign + 30;
+  longint errors = longint'(sb.model.fast.bx0_errors);
+  int realignments = sb.model.fast.realignments;
+  int unaligned = (OFFSET + 32) % ORBIT;
+  int checked = 0;
+  int after = 0;
+
+  // strobes and tracks
+  strobes.nominal(STROBE_BC_RESET, int'(reset_bx), $urandom_range(7, 0));
+  for (int i = 0; i < count; i++) strobes.nominal(STROBE_BX0, int'(first + i * ORBIT), bx0_phase);
+  strobes.nominal(STROBE_RESYNC, int'(first + lead), resync_phase);
+  while (current_bx() < last) begin
+    track_at(current_bx() + 5, slot_key(current_bx() + 5));
+    wait_bx(1);
+  end
+  wait_bx(drift_delay() + 20);
+
+  // counter by the specification
+  for (int i = 0; i < count; i++) begin
+    lia_ref_fast_pkg::lia_ref_bx_t rec;
+    int bxn = (i == count - 1) ? OFFSET : unaligned;
+    check(sb.model.fast.get_bx(int'(first + i * ORBIT), rec) && rec.bxn == bxn, $sformatf(
+          "resync lead %0d: model BXN %0d in the BX of BX0 %0d, specification %0d",
+          lead,
+          rec.bxn,
+          i,
+          bxn
+          ));
+  end
+  check(
+      sb.model.fast.realignments == realignments + 1, $sformatf(
+      "resync lead %0d: model realigned %0d times", lead, sb.model.fast.realignments - realignments
+      ));
+  check(longint'(sb.model.fast.bx0_errors) == errors + count, $sformatf(
+        "resync lead %0d: model counted %0d BX0 errors", lead, sb.model.fast.bx0_errors - errors));
+
+  // bxn field of every CLCT pre-triggered since the BC reset
+  foreach (sb.seen[bx]) begin
+    clct_word_t word = sb.seen[bx];
+    longint pretrig = bx - drift_delay() - CLCT_OUTPUT_DELAY;
+    longint anchor = (pretrig >= realign) ? realign : reset_bx;
+    int due = int'((OFFSET + pretrig - anchor) % ORBIT);
+    if (pretrig < reset_bx || pretrig > last) continue;
+    for (int i = 0; i < 2; i++) begin
+      clct_t clct = (i == 0) ? word.clct0 : word.clct1;
+      if (!clct.valid) continue;
+      checked++;
+      if (pretrig >= realign) after++;
+      check(int'(clct.bxn) == due, $sformatf(
+            "resync lead %0d: CLCT of BX %0d with bxn %0d, specification %0d",
+            lead,
+            pretrig,
+            clct.bxn,
+            due
+            ));
+    end
+  end
+  check(after > 0 && checked > after, $sformatf(
+        "resync lead %0d: %0d CLCTs checked, %0d after the realignment", lead, checked, after));
+endtask
+
+// auto resync with a resync in the BX of a mismatching BX0, before it, and in the BX of the next
+task automatic test_clct_fast_resync_bx0_candidate();
+  write_reg(ADDR_ORBIT, {4'h0, 12'd1, 4'h0, 12'd27});
+  write_reg(ADDR_FAST_CTRL, 32'h0000_0162);
+  clct_candidate_round(0, 1, 6);
+  clct_candidate_round(0, 6, 1);
+  clct_candidate_round(-1, $urandom_range(7, 0), $urandom_range(7, 0));
+  clct_candidate_round(-2, $urandom_range(7, 0), $urandom_range(7, 0));
+  clct_candidate_round(27, $urandom_range(7, 0), $urandom_range(7, 0));
+  drain();
+  expect_reg(ADDR_STATUS);
+  expect_reg(ADDR_CNT_BX0_ERROR);
+  finish_test(1);
+endtask
+
 // upset targets
 localparam int UPSET_SCRATCH = 0;
 localparam int UPSET_INPUT_CTRL = 1;
@@ -1572,6 +1657,10 @@ task automatic run_test(string name);
     "clct_fast":
     fork
       test_clct_fast();
+    join
+    "clct_fast_resync_bx0_candidate":
+    fork
+      test_clct_fast_resync_bx0_candidate();
     join
     "clct_random":
     fork

@@ -923,6 +923,10 @@ worked out by hand.
    * - ``corr_bxn_resync``
      - BC reset and automatic resync with segments in flight, a slip, orbit wraps between a segment's BX
        and its capture, an orbit shorter than the expected difference, and delays of 4.
+   * - ``corr_fast_resync_bx0_candidate``
+     - The rounds of ``fast_resync_bx0_candidate`` with a matched track in every BX under the BXN check
+       of both inputs. Segments carrying the realigned BXN count no BXN error and, once a resync has
+       cleared the flags, set no sync error.
    * - ``corr_changes_inputs``
      - Every change of an input setting (sample phase, BX delay, enable) under traffic on both inputs,
        with the LCTs around the change, the flushed and lost counts.

@@ -1015,6 +1015,77 @@ task automatic test_corr_bxn_resync();
   directed_finish();
 endtask
 
+// One round on an orbit of 27 with offset 1, as fast_candidate_round of the anode testbench, with a
+// matched track in every BX whose segments carry the BXN of the specification. A resync four BX
+// after the realignment clears both flags, so the LCTs sent from three BX after it must carry no
+// sync error.
+int candidate_bx0_errors = 0;
+
+task automatic corr_candidate_round(int lead, int bx0_phase, int resync_phase);
+  localparam int ORBIT = 27;
+  localparam int OFFSET = 1;
+  string label = $sformatf("resync lead %0d", lead);
+  longint r = current_bx() + 20;
+  longint first = r + 32;
+  int count = (lead == ORBIT) ? 3 : 2;
+  longint realign = first + (count - 1) * ORBIT;
+  longint clear = realign + 4;
+  int realignments = sb.model.fast.realignments;
+  bit [31:0] errors;
+
+  // strobes
+  strobes.nominal(STROBE_BC_RESET, int'(r), $urandom_range(7, 0));
+  for (int i = 0; i < count; i++) strobes.nominal(STROBE_BX0, int'(first + i * ORBIT), bx0_phase);
+  strobes.nominal(STROBE_RESYNC, int'(first + lead), resync_phase);
+  strobes.nominal(STROBE_RESYNC, int'(clear), $urandom_range(7, 0));
+  bxn_anchors.push_back('{r, OFFSET, ORBIT});
+  bxn_anchors.push_back('{realign, OFFSET, ORBIT});
+  candidate_bx0_errors += count;
+
+  // tracks and LCTs by hand
+  hand_begin(r + 8 + 6);
+  bxn_tracks(r + 8, clear + 20, NEVER, NEVER, first + 1 + 2, clear + 2);
+  expect_quiet_until(clear + 30);
+  hand_check(label);
+
+  // counter by the specification, while the model still holds the BX of the first BX0
+  for (int i = 0; i < count; i++) begin
+    lia_ref_fast_pkg::lia_ref_bx_t rec;
+    int bxn = hand_bxn(first + i * ORBIT);
+    check(sb.model.fast.get_bx(int'(first + i * ORBIT), rec) && rec.bxn == bxn, $sformatf(
+          "%s: model BXN %0d in the BX of BX0 %0d, specification %0d", label, rec.bxn, i, bxn));
+  end
+  check(sb.model.fast.realignments == realignments + 1, $sformatf(
+        "%s: model realigned %0d times", label, sb.model.fast.realignments - realignments));
+
+  // flags and counters
+  check_status(32'h0, 32'h5, label);
+  check_hand_counters(label);
+  read_reg(REG_CNT_BX0_ERROR, errors);
+  check(errors === 32'(candidate_bx0_errors), $sformatf(
+        "%s: CNT_BX0_ERROR %0d, by hand %0d", label, errors, candidate_bx0_errors));
+endtask
+
+// auto resync with a resync in the BX of a mismatching BX0, before it, and in the BX of the next,
+// under the BXN check of both inputs
+task automatic test_corr_fast_resync_bx0_candidate();
+  bxn_anchors.delete();
+  candidate_bx0_errors = 0;
+  directed_setup(1);
+  write_reg(REG_ORBIT, {4'h0, 12'd1, 4'h0, 12'd27});
+  write_reg(REG_FAST_CTRL, 32'h0000_0162);
+  set_input(INPUT_ALCT, 0, 0, 1, 1, 3);
+  set_input(INPUT_CLCT, 0, 0, 1, 1, 6);
+  clear_hand_counters();
+  corr_candidate_round(0, 1, 6);
+  corr_candidate_round(0, 6, 1);
+  corr_candidate_round(-1, $urandom_range(7, 0), $urandom_range(7, 0));
+  corr_candidate_round(-2, $urandom_range(7, 0), $urandom_range(7, 0));
+  corr_candidate_round(27, $urandom_range(7, 0), $urandom_range(7, 0));
+  expect_counters();
+  directed_finish();
+endtask
+
 // one matched track per sender BX, ALCT and CLCT captured in the next BX, quality 14
 // with steady_clct_only the ALCTs are left out and every LCT is CLCT-only
 bit steady_clct_only = 0;
@@ -1485,6 +1556,10 @@ task automatic corr_directed_test(string name, output bit handled);
     "corr_bxn_resync":
     fork
       test_corr_bxn_resync();
+    join
+    "corr_fast_resync_bx0_candidate":
+    fork
+      test_corr_fast_resync_bx0_candidate();
     join
     "corr_changes_inputs":
     fork

@@ -175,6 +175,10 @@ Fast-control and configuration tests
      - Auto resync on, BX0 every orbit of 200 BX and one stray BX0. Counted once, no BXN change.
    * - ``fast_slip``
      - Auto resync on, the BX0 phase slips by 7 BX. Two errors, realignment one orbit after the slip.
+   * - ``fast_resync_bx0_candidate``
+     - Auto resync on, orbit of 27. A resync in the BX of a mismatching BX0 (sampled before and after
+       it), one or two BX before it, or in the BX of the next one an orbit later, which then only
+       becomes the candidate. H1 of an L1A two BX after each BX0 carries the BXN of the specification.
    * - ``fast_orbit_offsets``
      - Orbit length, BXN offset and L1A offset changed, the L1A counter wrapping past 2^24, BXN wrapping
        at both orbit lengths.
@@ -719,6 +723,9 @@ the write.
        and a hot line and a lowered drift delay, and CNT_CLCT against the CLCTs seen on ``o_clct``.
    * - ``clct_fast``
      - BC reset with an offset, a short orbit, misplaced BX0, resync clearing the flag, automatic resync.
+   * - ``clct_fast_resync_bx0_candidate``
+     - The rounds of ``fast_resync_bx0_candidate`` with a track in every BX. The ``bxn`` field of every
+       CLCT, before and after the realignment, carries the BXN of the specification.
    * - ``clct_random``
      - Thresholds, minimum patterns, drift delay, ghost distance, pattern masks, persistence, and the
        sample phase and BX delay of enabled CFEBs changed under traffic, with a disabled CFEB, random
@@ -916,6 +923,10 @@ worked out by hand.
    * - ``corr_bxn_resync``
      - BC reset and automatic resync with segments in flight, a slip, orbit wraps between a segment's BX
        and its capture, an orbit shorter than the expected difference, and delays of 4.
+   * - ``corr_fast_resync_bx0_candidate``
+     - The rounds of ``fast_resync_bx0_candidate`` with a matched track in every BX under the BXN check
+       of both inputs. Segments carrying the realigned BXN count no BXN error and, once a resync has
+       cleared the flags, set no sync error.
    * - ``corr_changes_inputs``
      - Every change of an input setting (sample phase, BX delay, enable) under traffic on both inputs,
        with the LCTs around the change, the flushed and lost counts.

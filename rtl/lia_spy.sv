@@ -59,6 +59,7 @@ module lia_spy
 
   spy_state_e state_r;
   logic skip_r;
+  logic first_r;
   logic triggered_r;
   logic [BX_FREE_W-1:0] trigger_bx_r;
   logic last_r;
@@ -70,7 +71,7 @@ module lia_spy
   logic [BX_FREE_W-1:0] trigger_bx;
   logic [BX_FREE_W-1:0] distance;
   logic past_stop;
-  logic at_stop;
+  logic last_bx;
 
   logic wr_active_r;
   logic [ROW_W-1:0] wr_row_r;
@@ -104,13 +105,16 @@ module lia_spy
   assign trigger_now = triggered_r || bxn_match;
   assign trigger_bx = triggered_r ? trigger_bx_r : i_bx_rec.bx_free;
   assign distance = i_bx_rec.bx_free - trigger_bx;
-  assign past_stop = trigger_now && (distance > BX_FREE_W'(i_cfg.spy_post));
-  assign at_stop = trigger_now && (distance == BX_FREE_W'(i_cfg.spy_post));
+
+  // a trigger bx already past at the first decision still stores the arm bx
+  assign past_stop = trigger_now && (distance > BX_FREE_W'(i_cfg.spy_post)) && !first_r;
+  assign last_bx = trigger_now && (distance >= BX_FREE_W'(i_cfg.spy_post));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= SPY_IDLE;
       skip_r <= 1'b0;
+      first_r <= 1'b0;
       triggered_r <= 1'b0;
       trigger_bx_r <= '0;
       last_r <= 1'b0;
@@ -119,6 +123,7 @@ module lia_spy
       // the arm pulse comes in phase 0 of bx k, and E(k-1) is still to be stored then
       state_r <= SPY_ARMED;
       skip_r <= 1'b1;
+      first_r <= 1'b1;
       last_r <= 1'b0;
       triggered_r <= 1'b0;
       if (i_cfg.spy_trigger == SPY_IMMEDIATE) begin
@@ -142,6 +147,7 @@ module lia_spy
             trigger_bx_r <= i_lct_bx_free;
           end
           if (decide) begin
+            first_r <= 1'b0;
             if (bxn_match && !triggered_r) begin
               triggered_r  <= 1'b1;
               trigger_bx_r <= i_bx_rec.bx_free;
@@ -150,7 +156,7 @@ module lia_spy
               state_r <= SPY_DONE;
             end else begin
               next_slot_r <= i_bx_rec.bx_free[SLOT_W-1:0] + SLOT_W'(1'b1);
-              last_r <= at_stop;
+              last_r <= last_bx;
             end
           end
           if (last_r && wr_active_r && wr_row_r == LAST_ROW) begin

@@ -141,8 +141,9 @@ Spy
 The spy decides in phase 5 of BX m+1 whether BX m is stored, from ``i_bx_rec`` (which then describes BX m)
 and its trigger state. The four rows are written in the following four cycles, each row holding 24 bits of
 every slice in the order of the hit ring. The arm pulse comes in phase 0 of BX k and the first BX stored is
-k. A NEXT_LCT trigger is taken from ``i_lct`` in phase 0, which includes the word on ``o_lct`` in BX k. A BX
-m with m - t above ``spy_post`` (counted modulo 1024) is not stored and the spy becomes done at once.
-Otherwise the spy becomes done when the last row of BX t + ``spy_post`` has been written. A 32-bit word
+k. A NEXT_LCT trigger is taken from ``i_lct`` in phase 0, which includes the word on ``o_lct`` in BX k.
+If k - t is above ``spy_post`` (counted modulo 1024), BX k is still stored and the spy becomes done after
+its last row. At a later decision a BX m with m - t above ``spy_post`` is not stored and the spy becomes
+done at once. Otherwise the spy becomes done when the last row of BX t + ``spy_post`` has been written. A 32-bit word
 spans two rows, so a word read needs two RAM reads. The RAM port is registered. Reads reach the RAM only in
 phases 3 to 6 and writes in phases 7, 0, 1 and 2, so the two never meet on the single port.

@@ -445,7 +445,7 @@ ignore writes. RW registers are triplicated and reset to the values shown.
    * - 0x0003
      - COMMAND
      - WO
-     - [0] clear upset flag, [1] ``clear_sync_error``, [2] ``clear_format_error``
+     - [0] clear upset flag, [1] ``clear_sync_error``, [2] ``clear_format_error``. COMMAND reads as zero.
    * - 0x0010
      - ALCT_CTRL
      - RW
@@ -557,9 +557,9 @@ strobe, a segment sample or a TCK edge sampled in cycle 0 is taken as usual, so 
 of capture BX 0, and pin sample ``-1`` that it is compared with reads as zero. After reset no segment is
 delivered before capture BX 0, and the BXN check starts as given in "BXN check".
 
-A TAP reset, by ``i_trst_n`` or by five TCK with TMS high, resets the TAP controller, its instruction and its
-shift state alone. Configuration, counters and the trigger path keep running, and a TAP access can start in
-the first TCK cycle after it.
+A TAP reset, by ``i_trst_n`` or by five TCK with TMS high, resets the TAP controller, its instruction and
+its shift state alone. ``i_rst_n`` sets the address to 0, and a TAP reset keeps it. Configuration, counters
+and the trigger path keep running, and a TAP access can start in the first TCK cycle after it.
 
 Requests that meet
 ------------------

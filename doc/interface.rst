@@ -85,9 +85,10 @@ that ends the cycle. The synchronizers are reset, so samples before cycle 0 read
 TAP pin acts while ``i_rst_n`` is low.
 
 The BX counter value ``bxn(m)`` is 12 bits. It is 0 in BX 0. It counts up by one per BX and returns to 0
-after ``orbit_length - 1`` (a value at or above ``orbit_length - 1`` is followed by 0). A BC reset dated to
-BX ``m`` makes ``bxn(m) = bxn_offset``, and counting continues from there. An automatic resync does the
-same in the BX of the BX0 that causes it.
+after ``orbit_length - 1`` (a value at or above ``orbit_length - 1`` is followed by 0). An ``orbit_length``
+of 0 keeps ``bxn`` at 0 in every BX but that of a BC reset, and no automatic resync realigns then. A BC
+reset dated to BX ``m`` makes ``bxn(m) = bxn_offset``, and counting continues from there. An automatic
+resync does the same in the BX of the BX0 that causes it.
 
 The strobes of BX ``m`` are dated in BX ``m + 1``, and ``bxn(m)`` is formed then. The ``orbit_length``
 and ``bxn_offset`` that apply to BX ``m`` are therefore the values in effect during BX ``m + 1``. This
@@ -100,8 +101,9 @@ Wire inputs and edge dating
 
 The delayed sample ``a`` of a channel is its pin sample ``a - D``, where ``D`` (0 to 7) is the phase delay
 of its group. With the filter width ``W`` (``filter_width`` clamped to 1 to 8, so 0 acts as 1) the filtered
-level is ``f(a) = 1`` when delayed samples ``a - W + 1`` to ``a`` are all 1. A leading edge is accepted at
-``a`` when ``f(a) = 1`` and ``f(a - 1) = 0``, and its BX is ``a / 8``. A pulse that starts at pin sample
+level is ``f(a) = 1`` when delayed samples ``a - W + 1`` to ``a`` are all 1. The phase delay and filter
+width that apply to delayed sample ``a`` are those in effect during BX ``a / 8``. A leading edge is accepted
+at ``a`` when ``f(a) = 1`` and ``f(a - 1) = 0``, and its BX is ``a / 8``. A pulse that starts at pin sample
 ``s`` and stays high for at least ``W`` samples is therefore accepted at ``s + D + W - 1``. A shorter pulse
 is lost, and a low sample inside a longer pulse makes a new edge when the level has been high for ``W``
 samples again.
@@ -123,9 +125,10 @@ in every slice ``s`` whose bit is set in ``inject_slices``. With key wire group 
 layer ``L`` is hit at wire group ``k + off(L)`` where this lies inside the chamber. The offsets are -2, -1,
 0, 0, +1, +2 on layers 0 to 5 for the collision track and 0 on every layer for the accelerator track. The
 pattern mode injects the ``INJECT_PATTERN`` registers. A write of COMMAND bit 0 that takes effect in BX
-``k`` fires for BX ``k + 1 + inject_delay``, and is dropped when the mode is off. A test pulse dated to BX ``t`` fires for BX
-``t + 1 + inject_delay`` when ``inject_on_test_pulse`` is set. A fire that arrives while an earlier one is
-still waiting replaces it. Nothing fires while the mode is off.
+``k`` fires for BX ``k + 1 + inject_delay``, and is dropped when the mode is off. A test pulse dated to BX
+``t`` fires for BX ``t + 1 + inject_delay`` when ``inject_on_test_pulse`` is set. A COMMAND fire that takes
+effect in BX ``k`` replaces a waiting fire for BX ``k - 1`` or later, and a test pulse dated to BX ``t`` one
+for BX ``t + 1`` or later. Nothing fires while the mode is off.
 
 Each channel has a one-shot of ``S`` BX (``stretch`` clamped to 1 to 15) with a lockout of ``K`` BX
 (``lockout`` clamped to 1 to 3). A hit ``H(c, m)`` qualifies when it is injected, or when one of the
@@ -152,9 +155,13 @@ every boundary.
 * When ``f`` was 1 at every delayed sample of half-window ``j``, the bit is set at its end and masks from
   BX ``(j + 1) HW``.
 
-A channel that becomes hot or stuck is therefore masked within ``automask_window`` BX of its onset.
-Counting goes on while ``automask_enable`` is clear, but no bit is set then. The bits are sticky status and are cleared by writing
-1 to them in the AUTOMASK registers. A bit that detection sets in the cycle of the clear stays set.
+A channel that becomes hot or stuck is therefore masked within ``automask_window`` BX of its onset. Counting
+goes on while ``automask_enable`` is clear, but no bit is set then. For BX ``m`` the enable and the
+threshold in effect during BX ``m + 1`` are used, the stuck test of a half-window counting as made on its
+last BX, and the half-window that starts at BX ``b`` uses the window in effect during BX ``b``. The bits are
+sticky status and are cleared by writing 1 to them in the AUTOMASK registers. A clear that takes effect in
+BX ``k`` applies from BX ``k - 1``, and a detection on BX ``k - 1`` sets the bit again after it. A bit that
+detection sets in the cycle of the clear stays set.
 
 The half-window position, length and last-BX mark are triplicated and corrected in the next cycle, so an upset
 never moves a half-window boundary. Each channel's count and low-seen bit carry an even parity bit. In a cycle
@@ -288,11 +295,13 @@ Each strobe passes a synchronizer and a filter with ``Wmin`` = ``strobe_min_widt
 ``Wmax`` = ``strobe_max_width`` clamped to ``Wmin`` to 15. While idle, the filter counts consecutive high
 samples. At ``Wmin`` of them the strobe is accepted at that sample ``a`` and acts once, dated to BX
 ``a / 8``. A run of fewer high samples that ends low is a glitch, which is counted and does nothing. After
-acceptance the filter returns to idle only when the input has been low for ``Wmin`` consecutive samples,
-so a bounce shorter than that does not act again. A pulse that stays high for more than ``Wmax``
-consecutive samples is too wide. It is counted once and has still acted once. Nominal strobes of four
-samples on consecutive BX act twice. With a minimum width of three or less two strobes of one kind can
-be accepted in one BX. They act once, as a single strobe of that BX, and each is counted as accepted.
+acceptance the filter returns to idle only when the input has been low for ``Wmin`` consecutive samples, so
+a bounce shorter than that does not act again. A pulse that stays high for more than ``Wmax`` consecutive
+samples is too wide. It is counted once per acceptance, also when the strobe bounces and stays high again
+before the filter is idle, and has still acted once. Nominal strobes of four samples on consecutive BX act
+twice. With a minimum width of three or less two strobes of one kind can be accepted in one BX. They act
+once, as a single strobe of that BX, and each is counted as accepted. The widths must be changed only while
+the strobes are low, because a pulse in progress during a change is filtered in no specified way.
 
 The synchronizer and the filter of each strobe are held three times. Each copy of the filter takes the
 samples of its own synchronizer and steps from the majority of the three copies, so a transition reaches
@@ -366,15 +375,16 @@ every event keeps the values it was copied with.
 Events and the derandomizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every L1A becomes exactly one event in order, unless it is lost. When 32 events are pending it is
-lost: it makes no event, is counted, and sets the lost flag of the next event. Otherwise, when eight
-events with data are pending, it becomes an empty event with the overflow flag. An event is pending from
-the L1A until the last word of its trailer is accepted. An event whose last word is accepted in the cycle
-in which an L1A reaches the readout still counts as pending for that L1A.
+Every L1A becomes exactly one event in order, unless it is lost. When 32 events are pending it is lost: it
+makes no event, is counted, and sets the lost flag of the next event. Otherwise, when eight events with data
+are pending, it becomes an empty event with the overflow flag. An event is pending from the L1A until the
+last word of its trailer is accepted. An L1A dated to BX ``l`` reaches the readout in phase 4 of BX
+``l + 1``. An event whose last word is accepted in the cycle in which an L1A reaches the readout still
+counts as pending for that L1A.
 
 ``o_busy`` is high while six or more events are pending. It rises in phase 5 of BX ``l + 1`` after the
 L1A of BX ``l`` that makes the sixth pending event, and falls in the cycle after the last word of an event
-that leaves five. A trigger source that issues no L1A later than two BX after it sees ``o_busy`` high never
+that leaves five. A trigger source that issues no L1A later than one BX after it sees ``o_busy`` high never
 has more than eight events pending, so no event overflows and none is lost.
 
 Event format
@@ -437,15 +447,16 @@ dump mode.
      - local: the slices that hold any wire group within two of the key of a valid LCT among the event's
        LCT words
 
-The flags in H2 are ``overflow`` (the event is empty because eight events with data were pending),
-``lost`` (an L1A was lost since the previous event was created), ``bx0_error`` (the sticky BX0 error flag
-when the L1A arrived) and ``upset`` (the sticky configuration upset flag when the L1A arrived). For an L1A
-dated to BX ``l``, ``upset`` is set when a configuration correction came in a cycle up to phase 1 of BX
-``l + 1`` and no clear of the flag took effect after that cycle and by BX ``l + 1``. The upset flag is
-triplicated, so an upset of the flag itself is corrected in the next cycle and reaches no header. The
-correction pulses that set it and count in CNT_UPSET are held once, because an upset of one of them lasts
-a single cycle and adds at most one count, and the flag it sets reports an upset that did happen. An
-overflow event is H0, H1, H2, T0 and T1 with a word count of 5.
+The flags in H2 are ``overflow`` (the event is empty because eight events with data were pending), ``lost``
+(an L1A was lost since the previous event was created), ``bx0_error`` (the sticky BX0 error flag when the
+L1A arrived, including a BX0 error of the L1A's own BX) and ``upset`` (the sticky configuration upset flag
+when the L1A arrived). For an L1A dated to BX ``l``, ``upset`` is set when a configuration correction came
+in a cycle up to phase 1 of BX ``l + 1`` and no clear of the flag took effect after that cycle and by BX
+``l + 1``. The upset flag is triplicated, so an upset of the flag itself is corrected in the next cycle and
+reaches no header. The correction pulses that set it and count in CNT_UPSET are held once, because an upset
+of one of them lasts a single cycle and adds at most one count, and the flag it sets reports an upset that
+did happen. An overflow event is H0, H1, H2, T0 and T1 with a word count of 5. Its H2 carries the
+``dump_mode``, ``pre_bins`` and ``window`` that a data event of the same L1A would use.
 
 T1 is the CRC-32 of IEEE 802.3 over the words H0 to T0. It equals zlib's ``crc32`` of the byte string in
 which each word is taken little-endian (least significant byte first).
@@ -491,7 +502,8 @@ falling edges, all as seen through the synchronizers. The instruction register i
    * - 0x5
      - WRITE_INC
      - 32
-     - As WRITE, then the address increments.
+     - As WRITE, then the address increments. A WRITE_INC that is not committed writes nothing and leaves
+       the address.
    * - 0x6
      - READ_INC
      - 32
@@ -647,7 +659,7 @@ ignore writes. RW registers are triplicated and reset to the values shown.
    * - 0x0003
      - COMMAND
      - WO
-     - [0] fire injector, [1] arm spy, [2] clear upset flag
+     - [0] fire injector, [1] arm spy, [2] clear upset flag. COMMAND reads as zero.
    * - 0x0010
      - INPUT_CTRL
      - RW
@@ -656,7 +668,7 @@ ignore writes. RW registers are triplicated and reset to the values shown.
      - INJECT_CTRL
      - RW
      - [1:0] inject_mode (0), [2] inject_on_test_pulse (0), [7:4] inject_key (5), [14:8] inject_slices
-       (all), [23:16] inject_delay (0)
+       (0x7F in every build), [23:16] inject_delay (0)
    * - 0x0012
      - AUTOMASK_CTRL
      - RW
@@ -737,27 +749,33 @@ ignore writes. RW registers are triplicated and reset to the values shown.
      - raw edge word w (channels 32w to 32w+31) of the BX in spy slot ``slot`` (0 to 15)
 
 The strobe index ``i`` is 0 for BX0, 1 for BC reset, 2 for L1A, 3 for resync and 4 for test pulse. The
-counters are 32 bits and saturate. A write of any value clears a counter, and a clear wins over an
-increment in the same cycle. CNT_PRETRIG counts BX with at least one pre-trigger, CNT_LCT counts valid
-LCTs on ``o_lct``, CNT_L1A counts accepted L1A strobes, CNT_EVENTS_SENT counts events whose last word was
-accepted, CNT_UPSET counts cycles with a configuration correction and CNT_AUTOMASKED counts channels newly
-masked by automatic detection. A counter takes the pre-triggers of BX ``n`` in BX ``n + 2`` and an LCT in
+counters are 32 bits and saturate. A write of any value clears a counter, and a clear wins over an increment
+in the same cycle. CNT_PRETRIG counts BX with at least one pre-trigger, CNT_LCT counts valid LCTs on
+``o_lct``, CNT_L1A counts accepted L1A strobes, CNT_EVENTS_SENT counts events whose last word was accepted,
+CNT_UPSET counts cycles with a configuration correction and CNT_AUTOMASKED counts channels newly masked by
+automatic detection. A clear that takes effect in BX ``B`` removes the counts taken before cycle ``8 B`` and
+keeps those taken from then on. A counter takes the pre-triggers of BX ``n`` in BX ``n + 2`` and an LCT in
 the BX in which it is on ``o_lct``, so a clear that takes effect in BX ``B`` keeps every pre-trigger of BX
-``B - 2`` on and every LCT sent from BX ``B`` on. The register header ``sw/lia_alct_regs.h`` lists the same
-addresses and fields for software.
+``B - 2`` on and every LCT sent from BX ``B`` on. CNT_OVERFLOW and CNT_LOST take an L1A dated to BX ``l`` in
+BX ``l + 1``, CNT_BX0_ERROR takes a BX0 error of BX ``m`` in BX ``m + 1``, and CNT_AUTOMASKED takes a
+detection on BX ``m`` in BX ``m + 2``. CNT_L1A, CNT_GLITCH and CNT_TOO_WIDE take a strobe accepted, or a
+glitch or too-wide pulse decided, at pin sample ``a`` in cycle ``a + 4``. CNT_EVENTS_SENT takes an event in
+the cycle after its last word is accepted, and CNT_UPSET takes a correction in the cycle in which it is
+made. The register header ``sw/lia_alct_regs.h`` lists the same addresses and fields for software.
 
 Raw-hit spy
 -----------
 
 While armed, the spy stores ``E(m)`` of every BX in slot ``m mod 16``. The trigger BX ``t`` depends on
 ``spy_trigger``: 0 is the BX in which the arm takes effect, 1 is the pre-trigger BX of the first LCT word
-with a valid ``lct0`` after arming, 2 is the first BX with ``bxn(m) == spy_bxn``, and 3 never triggers.
-The first BX stored is the one in which the arm takes effect, and an LCT word on ``o_lct`` in that BX
-counts as after arming. Storing stops once BX ``t + spy_post`` has been stored, or at once if it already
-was. The spy is then done
-and no longer armed, and SPY_STATUS gives the slot of ``t``. With the default ``spy_post`` of 4 and drift
-delays up to 9 the capture holds the pre-trigger BX of the triggering LCT. SPY_DATA is meaningful only
-while the spy is not armed.
+with a valid ``lct0`` after arming, 2 is the first BX with ``bxn(m) == spy_bxn``, and 3 never triggers. The
+first BX stored is the one in which the arm takes effect, and an LCT word on ``o_lct`` in that BX counts as
+after arming. An arm while armed starts the capture again from the BX in which it takes effect. Storing
+stops once BX ``t + spy_post`` has been stored, or at once if it already was. If it already was, the last BX
+stored is ``v - 2`` for an LCT word on ``o_lct`` in BX ``v``, or the BX in which the arm takes effect if
+that is later. The spy is then done and no longer armed, and SPY_STATUS gives the slot of ``t``. With the
+default ``spy_post`` of 4 and drift delays up to 9 the capture holds the pre-trigger BX of the triggering
+LCT when that BX is not before the arm. SPY_DATA is meaningful only while the spy is not armed.
 
 Resets
 ------
@@ -770,7 +788,8 @@ Before that edge they hold whatever the flops powered up with. A strobe, a wire 
 accepted as usual.
 
 A TAP reset, by ``i_trst_n`` or by five TCK with TMS high, resets the TAP controller, its instruction and
-its shift state. A TAP access can start in the first TCK cycle after it.
+its shift state. ``i_rst_n`` sets the address to 0, and a TAP reset keeps it. A TAP access can start in the
+first TCK cycle after it.
 
 Requests that meet
 ------------------
@@ -800,7 +819,8 @@ Requests that meet
        one-shots". A change of the envelopes, a threshold, the trigger or preference mode, the drift
        delay, the stretch, the lockout, the ghost distance, the filter width or a phase delay that takes
        effect in BX ``B`` may lose or malform the LCTs on ``o_lct`` in BX ``v`` with ``v - d - 4`` in
-       ``B - 20`` to ``B - 1``, where ``d`` is the drift delay before or after the change. Every other
+       ``B - 20`` to ``B - 1``, where ``d`` is the drift delay before or after the change, and
+       CNT_PRETRIG may count or miss the pre-triggers of BX ``B - 20`` to ``B - 1``. Every other
        LCT follows the algorithm. The ring stores the word sent on ``o_lct`` in BX ``v`` as the LCT word
        of bin ``v - d - 4``, with the drift delay ``d`` in effect in BX ``v - 2``.
    * - Configuration change with events pending

@@ -49,7 +49,8 @@ and the scoreboard applies the write in BX ``ceil((t + 5) / 8)``, as the specifi
 of a trigger setting that the specification does not date to a BX, the LCTs it leaves free (``o_lct`` in
 BX ``v`` with ``v - d - 4`` in the 20 BX before the change, for the old and the new drift delay) are not
 compared and enter the readout model as they were seen, in the bin the specification gives. Every
-other LCT is compared. Each BX's ``o_lct``
+other LCT is compared. The spy model takes the arms, these LCT words and the model's raw edges, and keeps
+the BX that each spy slot holds. Each BX's ``o_lct``
 is compared 17 BX after it was sent, once every change that could free it is known, and the summary
 line of every run gives the number left free.
 
@@ -320,6 +321,11 @@ Fast-control and configuration tests
      - Never trigger at an orbit of 100 BX with LCTs in traffic. The spy stays armed and not done over
        more than four orbits. A BXN match that can only occur after the orbit is restored then ends the
        capture, and all 16 slots are compared with the model.
+   * - ``cfg_spy_arm_lct_in_flight``
+     - Next-LCT trigger with the LCT word on ``o_lct`` in the BX before the arm, in the arm BX and 1 to 20
+       BX after it, with ``spy_post`` 0, 4 and 9, so that the capture ends with the arm BX, with BX
+       ``v - 2`` or with BX ``t + spy_post``. An arm in the middle of a capture then starts it again, and
+       SPY_STATUS, STATUS and every slot, each BX marked by hits on layer 0, are compared with the model.
    * - ``cfg_change_trigger``
      - SCRATCH written with the falling TCK seen at each phase 0 to 7, the copies checked in the cycle
        before and the cycle of the BX the specification gives. Then hot mask words, mask-all, both

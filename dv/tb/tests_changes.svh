@@ -808,6 +808,133 @@ task automatic test_cfg_spy_never();
   finish_test(1, 0);
 endtask
 
+// Layer 0 alone never pre-triggers, so these hits give every BX its own edges without an LCT and
+// show which BX each slot holds.
+function automatic void spy_marks(int first_bx, int last_bx);
+  for (int bx = first_bx; bx <= last_bx; bx++) begin
+    if (bx <= current_bx() + 1) continue;
+    for (int i = 0; i < 2; i++) begin
+      trig_hit($urandom_range(chamber.num_keys() - 1, 16), 0, bx, $urandom_range(4, 0), 4);
+    end
+  end
+endfunction
+
+// An arm aimed by the measured write lead, with straight tracks in slice 0 whose LCT words are on
+// o_lct the given number of BX after the BX in which the arm takes effect.
+task automatic spy_arm_aimed(int offsets[$], output int armed_bx);
+  int previous = u_sb.last_write_bx;
+  int predicted;
+  @(posedge clk);
+  repeat ($urandom_range(7, 0)) @(posedge clk);
+  predicted = (cycle + change_write_lead + 12) / 8;
+  foreach (offsets[i]) begin
+    int pretrig = predicted + offsets[i] - trig_drift() - 4;
+    check(pretrig > current_bx() + 1, $sformatf("track of BX %0d placed too late", pretrig));
+    void'(trig_track(pretrig, 3 + 5 * i, 0));
+  end
+  spy_marks(predicted - 20, predicted + 60);
+  u_jtag.reg_write(u_sb.regs.ADDR_COMMAND, 32'h2);
+  wait (u_sb.last_write_bx != previous);
+  armed_bx = u_sb.last_write_bx;
+  check(armed_bx == predicted, $sformatf(
+        "arm in effect from BX %0d, predicted %0d", armed_bx, predicted));
+endtask
+
+// first BX from bx on with a valid LCT word in the model
+function automatic int spy_next_lct(int bx, int limit);
+  for (; bx <= limit; bx++) begin
+    bit [31:0] word;
+    int pretrig;
+    if (u_sb.trigger.get_lct(bx, word, pretrig) && word[0]) return bx;
+  end
+  return -1;
+endfunction
+
+// The triggering LCT word is on o_lct in the BX of the arm or soon after, so BX t + spy_post may have
+// been stored already. The last BX stored is then v - 2 for the word of BX v, or the arm BX if later.
+// One word comes the BX before the arm and must not trigger. Then an arm in the middle of a capture
+// starts it again.
+task automatic test_cfg_spy_arm_lct_in_flight();
+  int offsets[8][$] = '{'{0}, '{1}, '{1}, '{2}, '{6}, '{12}, '{12}, '{-1, 20}};
+  int posts[8] = '{0, 0, 4, 0, 0, 4, 9, 0};
+  int rearm_offsets[$] = '{-4, 20};
+  int drift = trig_drift();
+  int rows_total = 0;
+  int armed_bx;
+  int lct_bx;
+  int trigger_bx;
+  int last_bx;
+  int rows;
+  int hits;
+  change_measure_lead();
+  foreach (posts[round]) begin
+    write_reg(u_sb.regs.ADDR_SPY_CTRL, (32'(posts[round]) << 4) | 32'h1);
+    spy_arm_aimed(offsets[round], armed_bx);
+    lct_bx = armed_bx + offsets[round][$];
+    trigger_bx = lct_bx - drift - 4;
+    last_bx = trigger_bx + posts[round];
+    if (last_bx < lct_bx - 2) last_bx = lct_bx - 2;
+    if (last_bx < armed_bx) last_bx = armed_bx;
+    while (current_bx() < lct_bx + posts[round] + 20) wait_bx(1);
+    foreach (offsets[round][i]) begin
+      int bx = armed_bx + offsets[round][i];
+      check(spy_next_lct(bx, bx) == bx, $sformatf("no LCT word in BX %0d", bx));
+    end
+    check(spy_next_lct(armed_bx, current_bx() - 20) == lct_bx, $sformatf(
+          "first LCT word after the arm in BX %0d not in BX %0d", armed_bx, lct_bx));
+    spy_expect(rows, hits);
+    $display("spy round %0d: armed in BX %0d, LCT in BX %0d, post %0d, last BX %0d, %0d rows",
+             round, armed_bx, lct_bx, posts[round], u_sb.spy.last_bx, rows);
+    check(
+        u_sb.spy.done && u_sb.spy.first_bx == armed_bx && u_sb.spy.trigger_bx == trigger_bx &&
+          u_sb.spy.last_bx == last_bx,
+        $sformatf(
+        "spy model armed in BX %0d, trigger BX %0d, last BX %0d; test has %0d, %0d and %0d",
+        u_sb.spy.first_bx,
+        u_sb.spy.trigger_bx,
+        u_sb.spy.last_bx,
+        armed_bx,
+        trigger_bx,
+        last_bx
+        ));
+    rows_total += rows;
+  end
+
+  // The first capture is still storing when the second arm takes effect, four BX after the LCT
+  // word that triggered it. The second capture waits for the word 20 BX after its arm.
+  write_reg(u_sb.regs.ADDR_SPY_CTRL, (32'd15 << 4) | 32'h1);
+  spy_arm(armed_bx);
+  spy_arm_aimed(rearm_offsets, armed_bx);
+  lct_bx = armed_bx + 20;
+  trigger_bx = lct_bx - drift - 4;
+  last_bx = trigger_bx + 15;
+  while (current_bx() < last_bx + 20) wait_bx(1);
+  check(spy_next_lct(armed_bx - 4, armed_bx - 4) == armed_bx - 4, $sformatf(
+        "no LCT word in BX %0d", armed_bx - 4));
+  check(spy_next_lct(armed_bx, current_bx() - 20) == lct_bx, $sformatf(
+        "first LCT word after the second arm in BX %0d not in BX %0d", armed_bx, lct_bx));
+  spy_expect(rows, hits);
+  $display("spy rearm: armed again in BX %0d, LCT in BX %0d, last BX %0d, %0d rows", armed_bx,
+           lct_bx, u_sb.spy.last_bx, rows);
+  check(
+      u_sb.spy.done && u_sb.spy.first_bx == armed_bx && u_sb.spy.trigger_bx == trigger_bx &&
+        u_sb.spy.last_bx == last_bx && rows == 16,
+      $sformatf(
+      "spy model armed in BX %0d, trigger BX %0d, last BX %0d, %0d rows; test has %0d, %0d, %0d",
+      u_sb.spy.first_bx,
+      u_sb.spy.trigger_bx,
+      u_sb.spy.last_bx,
+      rows,
+      armed_bx,
+      trigger_bx,
+      last_bx
+      ));
+  rows_total += rows;
+  $display("FIGURE cfg_spy_arm_lct_in_flight_rows %0d", rows_total);
+  drain(60);
+  finish_test(1, 0);
+endtask
+
 // Filter width and phase delays written under tracks, noise and L1As. Around each BX of effect
 // short and bounced pulses start and end on either side of the first sample, tracks pre-trigger
 // from the BX before to two after, and an L1A reads out BX landing - 4 to landing + 5.
@@ -1016,6 +1143,10 @@ task automatic changes_test(string name, output bit found);
     "cfg_spy_never":
     fork
       test_cfg_spy_never();
+    join
+    "cfg_spy_arm_lct_in_flight":
+    fork
+      test_cfg_spy_arm_lct_in_flight();
     join
     "fast_orbit_change":
     fork

@@ -13,7 +13,6 @@ class lia_ref_spy;
   int first_bx;
   int trigger_bx;
   int last_bx;
-  int captures;
 
   // BX held by each slot, -1 while unknown
   int slot_bx[SLOTS];
@@ -32,7 +31,6 @@ class lia_ref_spy;
     first_bx = -1;
     trigger_bx = -1;
     last_bx = -1;
-    captures = 0;
     foreach (slot_bx[s]) begin
       slot_bx[s] = -1;
       slot_edges[s] = '0;
@@ -48,12 +46,13 @@ class lia_ref_spy;
     arms.push_back(bx);
   endfunction
 
-  // The BX of an arm that takes effect while armed may be stored by the old capture or not, so
-  // the slots of the two BX it still had to store become unknown.
+  // The old capture may or may not store the two BX before an arm that takes effect while armed, so
+  // their slots become unknown.
   protected function void start(int bx, lia_pkg::cfg_t c);
     if (armed) begin
-      for (int b = bx - STORE_LAG; b < bx; b++)
-      if (b >= first_bx && (last_bx < 0 || b <= last_bx)) slot_bx[slot_of(b)] = -1;
+      for (int b = bx - STORE_LAG; b < bx; b++) begin
+        if (b >= first_bx && (last_bx < 0 || b <= last_bx)) slot_bx[slot_of(b)] = -1;
+      end
     end
     armed = 1;
     done = 0;
@@ -104,7 +103,6 @@ class lia_ref_spy;
     if (last_bx >= 0 && stored >= last_bx) begin
       armed = 0;
       done  = 1;
-      captures++;
     end
   endfunction
 

@@ -23,6 +23,8 @@ class lia_ref_event;
   bit [31:0] lct[$];
   bit [6:0] slice_hits[$];
   bit lct_present[$];
+  bit lct_free[$];
+  bit [31:0] lct_held[$];
   bit [31:0] words[$];
 
   function bit complete();
@@ -51,9 +53,20 @@ class lia_ref_readout;
   int count_lost;
   int count_sent;
 
+  // bins read before their LCT word was stored, those with a word, and those sent without it
+  int lct_free_bins;
+  int lct_free_words;
+  int lct_free_missing;
+
+  typedef struct {
+    int bx;
+    bit [31:0] word;
+  } lct_write_t;
+
   // ring and history, by BX index
   protected bit [671:0] hits_history[int];
   protected bit [31:0] lct_history[int];
+  protected lct_write_t lct_writes[int][$];
 
   // copy engine in use
   protected int engine_latency;
@@ -81,6 +94,7 @@ class lia_ref_readout;
     info.delete();
     hits_history.delete();
     lct_history.delete();
+    lct_writes.delete();
     active.delete();
     release_cycles.delete();
     count_l1a = 0;
@@ -88,6 +102,9 @@ class lia_ref_readout;
     count_overflow = 0;
     count_lost = 0;
     count_sent = 0;
+    lct_free_bins = 0;
+    lct_free_words = 0;
+    lct_free_missing = 0;
     open_until = -1_000_000;
     next_slot = 0;
     released = 0;
@@ -154,6 +171,53 @@ class lia_ref_readout;
   function bit [31:0] bin_lct(int b);
     if (b < 0 || !lct_history.exists(b)) return '0;
     return lct_history[b];
+  endfunction
+
+  // the word sent on o_lct in BX at, which the ring stores as the LCT word of bin b
+  function void lct_stored(int b, int at, bit [31:0] word);
+    lct_write_t entry;
+    entry.bx = at;
+    entry.word = word;
+    lct_writes[b].push_back(entry);
+  endfunction
+
+  // A bin read before its last LCT word was stored may miss that word or give the word stored by
+  // then. Without writes given through lct_stored the word of step_bx is exact.
+  protected function bit lct_free_at(int b, int read_bx, output bit [31:0] held);
+    held = '0;
+    if (b < 0 || !lct_writes.exists(b) || lct_writes[b][$].bx <= read_bx) return 0;
+    foreach (lct_writes[b][i]) if (lct_writes[b][i].bx <= read_bx) held = lct_writes[b][i].word;
+    return 1;
+  endfunction
+
+  // Each free bin takes the choice that the seen event made, when it is one the ring allows, and
+  // the event is formatted again. Frames, word count and CRC are then compared as usual.
+  function void match_free_lcts(int index, bit [31:0] seen[$]);
+    lia_ref_event ev = info[index];
+    int position = 4;
+    bit [31:0] map;
+    bit changed = 1'b0;
+    if (ev.overflow || seen.size() < 4) return;
+    map = seen[3];
+    foreach (ev.lct[i]) begin
+      bit [31:0] word = '0;
+      if (map[i] && position < seen.size()) word = seen[position];
+      if (map[i]) position++;
+      if (!ev.lct_free[i]) continue;
+      lct_free_bins++;
+      if (ev.lct_present[i]) lct_free_words++;
+      if (!map[i] && ev.lct_present[i]) begin
+        lct_free_missing++;
+        ev.lct[i] = '0;
+        ev.lct_present[i] = 1'b0;
+        changed = 1'b1;
+      end else if (map[i] && word != ev.lct[i] && word == ev.lct_held[i]) begin
+        ev.lct[i] = word;
+        ev.lct_present[i] = 1'b1;
+        changed = 1'b1;
+      end
+    end
+    if (changed) format_event(ev);
   endfunction
 
   function bit [6:0] slice_mask_of(bit [671:0] hits);
@@ -244,6 +308,7 @@ class lia_ref_readout;
     lct_history[m] = lct_word_pretrig_m;
     if (hits_history.exists(m - 1100)) hits_history.delete(m - 1100);
     if (lct_history.exists(m - 1100)) lct_history.delete(m - 1100);
+    if (lct_writes.exists(m - 1100)) lct_writes.delete(m - 1100);
 
     if (open_until < k) load_engine();
 
@@ -296,12 +361,15 @@ class lia_ref_readout;
     if (wanted) begin
       foreach (active[i]) begin
         lia_ref_event ev = active[i];
+        bit [31:0] held;
         if (bin < ev.first_bx || bin >= ev.first_bx + ev.window) continue;
         if (bin == ev.first_bx) ev.first_bin = next_slot;
         ev.hits.push_back(bin_hits(bin));
         ev.lct.push_back(bin_lct(bin));
         ev.slice_hits.push_back(slice_mask_of(bin_hits(bin)));
         ev.lct_present.push_back(bin_lct(bin) [0] | bin_lct(bin) [16]);
+        ev.lct_free.push_back(lct_free_at(bin, k, held));
+        ev.lct_held.push_back(held);
         if (ev.complete()) begin
           ev.ready_bx = k;
           format_event(ev);

@@ -289,11 +289,14 @@ module lia_tb_scoreboard
 
       // the ring keeps what was sent, in the bin of the drift delay in effect two BX earlier
       if (in_change_window(bx)) begin
-        lct_by_pretrig[bx-int'(cfg_of(bx-2).cfg.drift_delay)-4] = lct_seen[bx];
+        int bin = bx - int'(cfg_of(bx - 2).cfg.drift_delay) - 4;
+        lct_by_pretrig[bin] = lct_seen[bx];
+        readout.lct_stored(bin, bx, lct_seen[bx]);
         lct_skipped++;
         continue;
       end
       lct_by_pretrig[pretrig] = word;
+      readout.lct_stored(pretrig, bx, word);
       lct_compared++;
       if (word != 0) lct_nonzero++;
       if (lct_seen[bx] !== word)
@@ -430,6 +433,7 @@ module lia_tb_scoreboard
       int matched = -1;
       int difference = 0;
       if (readout.events[events_compared].size() == 0) break;
+      readout.match_free_lcts(events_compared, seen);
       span_ids(events_compared, ids);
       for (int j = 0; j < ids.size() && matched < 0; j++) begin
         readout.set_chamber_id(events_compared, ids[j]);
@@ -439,7 +443,10 @@ module lia_tb_scoreboard
       if (ids.size() > 1) id_span_events++;
       if (matched > 0) id_span_later++;
       if (matched < 0) begin
-        readout.set_chamber_id(events_compared, ids[0]);
+        // the report shows the seen ID where the span allows it, so that it names a later word
+        int shown = 0;
+        foreach (ids[j]) if (seen.size() > 1 && ids[j] == seen[1][23:12]) shown = j;
+        readout.set_chamber_id(events_compared, ids[shown]);
         expected   = readout.events[events_compared];
         difference = first_difference(expected, seen);
         fail($sformatf(

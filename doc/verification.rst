@@ -370,6 +370,32 @@ Fast-control and configuration tests
        TRIG_CTRL, the upset flag and CNT_UPSET are back at their reset values, and the traffic after each
        reset matches the model. An assertion fails the run.
 
+Readout tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``readout_latency_zero``
+     - Noise of 3 % per channel and BX from BX 0, ``L + P = 0`` with window 4 and dump mode 1. L1As in
+       the first lap of the ring (one pair on consecutive BX) and four 12 BX apart after BX 600, then
+       four more and a few at random gaps at ``P = 1``. Every frame must hold the hits of its own BX,
+       while the LCT words, stored after the read, may be missing.
+   * - ``readout_lct_two_laps``
+     - Automatic masking off, stretch 15, drift delay 14, ``L + P = 20`` with window 16 and dump mode 0,
+       a six-layer track in nearly every BX for 600 BX. The drift delay is lowered to 0 in BX ``B``,
+       raised to 14 by the next write (about 160 BX later) and lowered to 0 again in BX ``B + 512``.
+       The L1A of BX ``B + 518`` must give a six-word event with a MAP of 0, in the model and in the
+       block.
+   * - ``readout_lct_two_laps_random``
+     - Tracks in nearly every BX for 200 BX, then one drop of the drift delay from a random 3 to 14 to a
+       lower value, so that the entries it skips last held LCT words a lap earlier. Windows of random
+       ``N`` and ``P`` with ``L + P`` below ``d + 3`` read those entries a lap later, before their own
+       words are stored, and must find no old word.
+
 Cover points
 ------------
 
@@ -511,6 +537,8 @@ Requests that meet
      - ``cfg_change_readout``, ``readout_mode_change``
    * - Chamber ID change while an event waits for the link
      - ``readout_chamber_id_change``, ``readout_chamber_id_start``
+   * - Drift delay lowered with L1As in flight
+     - ``readout_drift_lower``, ``readout_lct_two_laps``, ``readout_lct_two_laps_random``
 
 The two triplication cases place the upset in the last cycle before the BX boundary at which the write
 takes effect. The tests first shift the TAP so that TCK is first seen low after Update-DR in phase 1,

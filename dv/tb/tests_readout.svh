@@ -522,6 +522,198 @@ task automatic test_readout_target(bit throttle);
   readout_end(throttle ? "readout_target" : "readout_target_unthrottled", 100);
 endtask
 
+// noise of per_million per channel and BX from BX 0 of a fresh reset
+task automatic readout_noise_from_reset(int per_million);
+  chamber.noise_per_million = per_million;
+  chamber.noise_on = 1;
+  @(negedge clk);
+  reset_left = 12;
+
+  // The pin driver restarts the discriminator at this edge and schedules noise from BX 3 on.
+  @(posedge clk);
+  #1;
+  for (int b = 0; b < 3; b++) chamber.step_bx(b);
+  readout_wait_reset_done();
+endtask
+
+// a register write from the idle TAP; lead is the cycles from the call to the falling TCK it gives
+task automatic readout_write(int addr, bit [31:0] data, output int landing, output int lead);
+  int previous = u_sb.last_write_bx;
+  int start;
+  u_jtag.goto_idle();
+  @(posedge clk);
+  start = cycle;
+  u_jtag.reg_write(addr, data);
+  wait (u_sb.last_write_bx != previous);
+  landing = u_sb.last_write_bx;
+  lead = u_sb.last_write_cycle - start;
+endtask
+
+// a register write placed to take effect in BX target, with the lead of an earlier write
+task automatic readout_write_in_bx(int addr, bit [31:0] data, int target, int lead);
+  int previous = u_sb.last_write_bx;
+  int start = 8 * target - 12 - lead + 3;
+  if (cycle >= start) readout_fail($sformatf("write for BX %0d placed too late", target));
+  while (cycle < start) @(posedge clk);
+  u_jtag.reg_write(addr, data);
+  wait (u_sb.last_write_bx != previous);
+  if (u_sb.last_write_bx != target)
+    readout_fail($sformatf("write in effect from BX %0d, aimed at %0d", u_sb.last_write_bx, target));
+endtask
+
+function automatic bit [31:0] readout_ctrl_value(int latency, int window, int pre_bins);
+  return 32'(latency) | (32'(window) << 16) | (32'(pre_bins) << 24);
+endfunction
+
+function automatic void readout_free_figures(string name);
+  $display("FIGURE %s_lct_free_bins %0d", name, u_sb.readout.lct_free_bins);
+  $display("FIGURE %s_lct_free_words %0d", name, u_sb.readout.lct_free_words);
+  $display("FIGURE %s_lct_free_missing %0d", name, u_sb.readout.lct_free_missing);
+endfunction
+
+// L = 0 and P = 0 with window 4 under 3 % noise from reset on, in the first lap of the ring and
+// after it, then P = 1
+task automatic test_readout_latency_zero();
+  int bx;
+  int landing;
+  int lead;
+  readout_noise_from_reset(30_000);
+  u_sink.ready_percent = 100;
+  readout_write(regs_addr_readout_ctrl(), readout_ctrl_value(0, 4, 0), landing, lead);
+
+  // first lap, one pair on consecutive BX
+  bx = cycle / 8 + 3;
+  while (bx < 500) begin
+    readout_l1a(bx);
+    if (bx > 300 && bx < 320) begin
+      readout_l1a(bx + 1);
+      bx++;
+    end
+    bx += $urandom_range(30, 6);
+  end
+
+  // second lap
+  bx = $urandom_range(620, 601);
+  for (int i = 0; i < 4; i++) readout_l1a(bx + 12 * i);
+  readout_wait_bx(bx + 60);
+
+  readout_write(regs_addr_readout_ctrl(), readout_ctrl_value(0, 4, 1), landing, lead);
+  bx = cycle / 8 + 3;
+  for (int i = 0; i < 4; i++) readout_l1a(bx + 12 * i);
+  bx += 48;
+  for (int i = 0; i < 6; i++) begin
+    bx += $urandom_range(20, 2);
+    readout_l1a(bx);
+  end
+  readout_drain();
+  if (u_sb.readout.lct_free_words == 0)
+    readout_fail("no event read an LCT word before it was stored");
+  readout_free_figures("readout_latency_zero");
+  readout_end("readout_latency_zero", readout_l1as_issued);
+endtask
+
+// a six-layer track in nearly every BX, keys six apart and each reused after 18 BX
+function automatic void readout_track_run(int first, int count);
+  int slots = chamber.num_keys() / 6;
+  for (int n = first; n < first + count; n++)
+    void'(chamber.add_track(n, 3 + 6 * (n % slots), 0, 1));
+endfunction
+
+// bins whose model LCT word is nonzero among first .. last
+function automatic int readout_words_in(int first, int last);
+  int count = 0;
+  for (int b = first; b <= last; b++)
+    if (u_sb.lct_by_pretrig.exists(b) && u_sb.lct_by_pretrig[b] != 0) count++;
+  return count;
+endfunction
+
+// Ring entries skipped by a lowered drift delay in two successive laps. The directed form lowers
+// 14 to 0 in BX B, raises it again, lowers it in BX B + 512 and reads bins B + 498 to B + 513 at
+// L + P = 20. The random form lowers once and reads the entries skipped a lap earlier before their
+// own words are stored.
+task automatic test_readout_lct_two_laps(bit randomised);
+  string name = randomised ? "readout_lct_two_laps_random" : "readout_lct_two_laps";
+  int high = 14;
+  int low = 0;
+  int latency = 20;
+  int window = 16;
+  int pre_bins = 0;
+  int dump_mode = 0;
+  int landing;
+  int lead;
+  int first_track;
+  int drop;
+  int l1a_bx;
+  readout_wait_reset_done();
+  if (randomised) begin
+    int sum;
+    high = $urandom_range(14, 3);
+    low = $urandom_range(high - 1, 0);
+    sum = $urandom_range(low + 2, 0);
+    window = $urandom_range(32, 1);
+    pre_bins = $urandom_range((sum < window - 1) ? sum : window - 1, 0);
+    latency = sum - pre_bins;
+    dump_mode = $urandom_range(3, 0);
+    chamber.noise_on = 1;
+  end
+  $display("%s: drift %0d to %0d, L %0d, N %0d, P %0d, dump mode %0d", name, high, low, latency,
+           window, pre_bins, dump_mode);
+
+  // settings, automatic masking off so that the track channels stay live
+  readout_write(u_sb.regs.ADDR_AUTOMASK_CTRL, 32'h0014_0400, landing, lead);
+  u_jtag.reg_write(u_sb.regs.ADDR_INPUT_CTRL, 32'h0000_01F2);
+  readout_set(latency, window, pre_bins, dump_mode);
+  readout_write(u_sb.regs.ADDR_TRIG_CTRL, 32'h0002_4042 | (32'(high) << 8), landing, lead);
+  first_track = landing + 30;
+  readout_track_run(first_track, randomised ? 200 : 600);
+
+  if (!randomised) begin
+    drop = first_track + 640;
+    readout_write_in_bx(u_sb.regs.ADDR_TRIG_CTRL, 32'h0002_4042, drop, lead);
+    u_jtag.reg_write(u_sb.regs.ADDR_TRIG_CTRL, 32'h0002_4042 | (32'(high) << 8));
+    l1a_bx = drop + 518;
+    readout_l1a(l1a_bx);
+    readout_write_in_bx(u_sb.regs.ADDR_TRIG_CTRL, 32'h0002_4042, drop + 512, lead);
+    if (readout_words_in(drop - 526, drop - 515) < 10)
+      readout_fail($sformatf(
+                   "%0d of bins %0d to %0d hold an LCT word",
+                   readout_words_in(drop - 526, drop - 515),
+                   drop - 526,
+                   drop - 515
+                   ));
+    readout_drain();
+    foreach (u_sb.readout.info[i])
+    if (u_sb.readout.info[i].l1a_bx == l1a_bx && u_sb.readout.info[i].words.size() != 6)
+      readout_fail($sformatf(
+                   "model event for BX %0d has %0d words, the specification gives 6",
+                   l1a_bx,
+                   u_sb.readout.info[i].words.size()
+                   ));
+  end else begin
+    int first_skipped;
+    int last_skipped;
+    int first_bin;
+    drop = first_track + 512 + high + 2 + $urandom_range(160 - high - 2, 10);
+    readout_write_in_bx(u_sb.regs.ADDR_TRIG_CTRL, 32'h0002_4042 | (32'(low) << 8), drop, lead);
+    first_skipped = drop - high - 2;
+    last_skipped = drop - low - 3;
+
+    // windows over the entries skipped a lap earlier, each read before its word is stored
+    first_bin = first_skipped + 512 - window + 1;
+    while (first_bin <= last_skipped + 512) begin
+      readout_l1a(first_bin + latency + pre_bins);
+      first_bin += $urandom_range(window, 1);
+    end
+    readout_wait_bx(drop + 512);
+    if (readout_words_in(first_skipped - 512, last_skipped - 512) == 0)
+      readout_fail($sformatf(
+                   "no LCT word in bins %0d to %0d", first_skipped - 512, last_skipped - 512));
+    readout_drain();
+  end
+  readout_free_figures(name);
+  readout_end(name, readout_l1as_issued);
+endtask
+
 // readout test by name; found is 0 for a name not handled here
 task automatic readout_test(string name, output bit found);
   found = 1;
@@ -583,6 +775,18 @@ task automatic readout_test(string name, output bit found);
     "readout_orbit_wrap":
     fork
       test_readout_orbit_wrap();
+    join
+    "readout_latency_zero":
+    fork
+      test_readout_latency_zero();
+    join
+    "readout_lct_two_laps":
+    fork
+      test_readout_lct_two_laps(0);
+    join
+    "readout_lct_two_laps_random":
+    fork
+      test_readout_lct_two_laps(1);
     join
     "readout_target":
     fork

@@ -74,7 +74,6 @@ module lia_derand_queue_check
   dump_mode_e dump_mode;
   logic [PTR_W-1:0] write_ptr;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic first_lap;
   logic copy;
   logic [BIN_W-1:0] copy_slot;
   logic [BX_FREE_W-1:0] bin;
@@ -101,7 +100,6 @@ module lia_derand_queue_check
       .o_pre_bins(pre_bins),
       .o_dump_mode(dump_mode),
       .o_write_ptr(write_ptr),
-      .o_first_lap(first_lap),
       .o_copy(copy),
       .o_copy_slot(copy_slot),
       .o_bin(bin),

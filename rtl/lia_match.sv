@@ -47,7 +47,6 @@ module lia_match
   dump_mode_e dump_mode;
   logic [BIN_ADDR_W:0] write_ptr;
   logic [BIN_ADDR_W:0] fill_ptr;
-  logic first_lap;
   logic copy;
   logic [BIN_ADDR_W-1:0] copy_slot;
   logic [BX_FREE_W-1:0] bin;
@@ -71,7 +70,6 @@ module lia_match
       .o_pre_bins(pre_bins),
       .o_dump_mode(dump_mode),
       .o_write_ptr(write_ptr),
-      .o_first_lap(first_lap),
       .o_copy(copy),
       .o_copy_slot(copy_slot),
       .o_bin(bin),
@@ -88,7 +86,6 @@ module lia_match
       .i_hits(i_hits),
       .i_lct(i_lct),
       .i_lct_bx_free(i_lct_bx_free),
-      .i_first_lap(first_lap),
       .i_copy(copy),
       .i_bin_valid(bin_valid),
       .i_bin(bin),

@@ -17,7 +17,6 @@ module lia_match_copy
     output logic       [PRE_BINS_W-1:0] o_pre_bins,
     output dump_mode_e                  o_dump_mode,
     output logic       [       BIN_W:0] o_write_ptr,
-    output logic                        o_first_lap,
     output logic                        o_copy,
     output logic       [     BIN_W-1:0] o_copy_slot,
     output logic       [ BX_FREE_W-1:0] o_bin,
@@ -30,7 +29,6 @@ module lia_match_copy
   localparam int REACH_W = LATENCY_W + 2;
   localparam int AGE_W = BX_FREE_W;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
-  localparam logic [AGE_W-1:0] FIRST_LAP_END = AGE_W'(RING_DEPTH + 2);
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
   localparam logic [WINDOW_W-1:0] WINDOW_LIMIT = WINDOW_W'(WINDOW_MAX);
 
@@ -200,7 +198,6 @@ module lia_match_copy
   assign o_pre_bins = engine_q.pre_bins;
   assign o_dump_mode = engine_q.dump_mode;
   assign o_write_ptr = write_ptr_q;
-  assign o_first_lap = (age_r < FIRST_LAP_END);
 
 `ifndef SYNTHESIS
   a_notice_at_decision :

@@ -12,7 +12,6 @@ module lia_ring
     input  logic      [NUM_CHANNELS-1:0] i_hits,
     input  lct_word_t                    i_lct,
     input  logic      [   BX_FREE_W-1:0] i_lct_bx_free,
-    input  logic                         i_first_lap,
     input  logic                         i_copy,
     input  logic                         i_bin_valid,
     input  logic      [   BX_FREE_W-1:0] i_bin,
@@ -119,10 +118,10 @@ module lia_ring
   end
 
   // lct history
-  // Every entry of the first lap is cleared two BX after its own BX, before its word is stored, so
-  // that an entry skipped by a drift delay change reads as zero rather than as uninitialized RAM.
+  // Every entry is cleared two BX after its own BX, before its word can be stored, so an entry skipped
+  // by a drift delay change reads as zero in every lap.
   assign lct_write = (i_phase == LCT_WRITE_PHASE);
-  assign lct_clear = (i_phase == LCT_CLEAR_PHASE) && i_first_lap;
+  assign lct_clear = (i_phase == LCT_CLEAR_PHASE);
   assign lct_read = (i_phase == LCT_READ_PHASE) && i_copy && i_bin_valid;
   assign lct_en = lct_write || lct_clear || lct_read;
   assign lct_we = lct_write || lct_clear;
@@ -195,6 +194,10 @@ module lia_ring
   ) != 3'd4 |-> $stable(
       i_bin
   ));
+
+  a_lct_word_after_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lct_write && i_lct != '0 |-> (i_bx_free - i_lct_bx_free) > HIT_WRITE_AGE);
 `endif
 
 endmodule

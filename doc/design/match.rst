@@ -18,7 +18,7 @@ Phase  Hit ring         LCT history      Bin buffer hits       Bin buffer LCT wo
 0      copy read row 3                   copy write row 1      formatter read
 1      write row 0      write            copy write row 2      formatter read
 2      write row 1                       copy write row 3      formatter read
-3      write row 2      first-lap clear  formatter read row 0  formatter read
+3      write row 2      clear            formatter read row 0  formatter read
 4      write row 3                       formatter read row 1  formatter read
 5      copy read row 0  copy read        formatter read row 2  formatter read
 6      copy read row 1                   formatter read row 3  formatter read
@@ -26,9 +26,9 @@ Phase  Hit ring         LCT history      Bin buffer hits       Bin buffer LCT wo
 =====  ===============  ===============  ====================  ====================
 
 The hits of BX ``b`` go to rows ``4*(b mod 512) + row`` in BX ``b + 2``. The output LCT word goes to
-entry ``n mod 512`` of the history with bit 9 of ``n = i_lct_bx_free`` as its lap bit. During the first 514
-BX after reset the history entry of BX ``m`` is also cleared in BX ``m + 2``, so an entry skipped by a
-lower drift delay never returns uninitialized contents.
+entry ``n mod 512`` of the history with bit 9 of ``n = i_lct_bx_free`` as its lap bit. The history entry of
+BX ``m`` is cleared in BX ``m + 2`` of every lap, before its word can be written, so an entry skipped by a
+lower drift delay reads as zero.
 
 Copy engine
 -----------

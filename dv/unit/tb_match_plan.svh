@@ -181,6 +181,29 @@ function automatic void plan_test(string name);
       min_l1a = 50;
     end
 
+    // the same slots skipped by a lower drift delay twice, 512 BX apart, and read in the second lap
+    "drift_twice": begin
+      cfg_t c = readout_cfg(20, 16, 0, 1);
+      run_bx = 2200;
+      lct_percent = 90;
+      drift_change_bx.push_back(0);
+      drift_change_value.push_back(14);
+      for (int lap = 0; lap < 2; lap++) begin
+        int lowered = 1000 + 512 * lap;
+        drift_change_bx.push_back(lowered);
+        drift_change_value.push_back(0);
+        drift_change_bx.push_back(lowered + 30);
+        drift_change_value.push_back(14);
+        for (int m = lowered + 2; m < lowered + 40; m += 8) l1a_at[m] = 1'b1;
+      end
+      for (int i = 0; i < drift_change_bx.size(); i++) begin
+        c.drift_delay = 4'(drift_change_value[i]);
+        cfg_at[drift_change_bx[i]] = c;
+      end
+      done_delay_max = 4;
+      min_l1a = 10;
+    end
+
     "dump_modes": begin
       for (int mode = 0; mode < 4; mode++) begin
         if (mode == 0) cfg_at[0] = readout_cfg(120, 8, 2, 0);

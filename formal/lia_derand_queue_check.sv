@@ -78,6 +78,7 @@ module lia_derand_queue_check
   logic [BIN_W-1:0] copy_slot;
   logic [BX_FREE_W-1:0] bin;
   logic bin_valid;
+  logic bin_bypass;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [PENDING_W-1:0] pending;
   logic busy;
@@ -103,7 +104,8 @@ module lia_derand_queue_check
       .o_copy(copy),
       .o_copy_slot(copy_slot),
       .o_bin(bin),
-      .o_bin_valid(bin_valid)
+      .o_bin_valid(bin_valid),
+      .o_bin_bypass(bin_bypass)
   );
 
   lia_derand_queue #(

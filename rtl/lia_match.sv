@@ -51,6 +51,7 @@ module lia_match
   logic [BIN_ADDR_W-1:0] copy_slot;
   logic [BX_FREE_W-1:0] bin;
   logic bin_valid;
+  logic bin_bypass;
 
   // ring output
   logic [ROW_BITS-1:0] row;
@@ -73,7 +74,8 @@ module lia_match
       .o_copy(copy),
       .o_copy_slot(copy_slot),
       .o_bin(bin),
-      .o_bin_valid(bin_valid)
+      .o_bin_valid(bin_valid),
+      .o_bin_bypass(bin_bypass)
   );
 
   lia_ring #(
@@ -88,6 +90,7 @@ module lia_match
       .i_lct_bx_free(i_lct_bx_free),
       .i_copy(copy),
       .i_bin_valid(bin_valid),
+      .i_bin_bypass(bin_bypass),
       .i_bin(bin),
       .o_row(row),
       .o_lct(bin_lct)

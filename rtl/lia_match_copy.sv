@@ -20,7 +20,8 @@ module lia_match_copy
     output logic                        o_copy,
     output logic       [     BIN_W-1:0] o_copy_slot,
     output logic       [ BX_FREE_W-1:0] o_bin,
-    output logic                        o_bin_valid
+    output logic                        o_bin_valid,
+    output logic                        o_bin_bypass
 );
 
   localparam logic [PHASE_W-1:0] LOAD_PHASE = 3'd3;
@@ -186,11 +187,13 @@ module lia_match_copy
       o_copy_slot <= '0;
       o_bin <= '0;
       o_bin_valid <= 1'b0;
+      o_bin_bypass <= 1'b0;
     end else if (decide) begin
       o_copy <= copy_nxt;
       o_copy_slot <= write_ptr_q[BIN_W-1:0];
       o_bin <= i_bx_free - BX_FREE_W'(reach);
       o_bin_valid <= (REACH_W'(age_r) >= reach);
+      o_bin_bypass <= (engine_q.latency == '0) && (engine_q.pre_bins == '0);
     end
   end
 
@@ -221,6 +224,10 @@ module lia_match_copy
       i_rst_n
   ) |-> engine_q.window >= WINDOW_W'(1'b1) && engine_q.window <= WINDOW_LIMIT &&
       WINDOW_W'(engine_q.pre_bins) < engine_q.window);
+
+  a_bypass_bin_of_last_bx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_bin_bypass && i_phase > DECIDE_PHASE |-> o_bin == i_bx_free - BX_FREE_W'(1'b1));
 `endif
 
 endmodule

@@ -14,6 +14,7 @@ module lia_ring
     input  logic      [   BX_FREE_W-1:0] i_lct_bx_free,
     input  logic                         i_copy,
     input  logic                         i_bin_valid,
+    input  logic                         i_bin_bypass,
     input  logic      [   BX_FREE_W-1:0] i_bin,
     output logic      [    ROW_BITS-1:0] o_row,
     output lct_word_t                    o_lct
@@ -25,6 +26,7 @@ module lia_ring
   // phase schedule, rows in consecutive phases
   localparam logic [PHASE_W-1:0] HIT_WRITE_PHASE = 3'd1;
   localparam logic [PHASE_W-1:0] HIT_READ_PHASE = 3'd5;
+  localparam logic [PHASE_W-1:0] HIT_CAPTURE_PHASE = HIT_READ_PHASE + 3'd1;
   localparam logic [PHASE_W-1:0] LCT_WRITE_PHASE = 3'd1;
   localparam logic [PHASE_W-1:0] LCT_CLEAR_PHASE = 3'd3;
   localparam logic [PHASE_W-1:0] LCT_READ_PHASE = 3'd5;
@@ -42,6 +44,7 @@ module lia_ring
   logic read_window;
   logic [ROW_W-1:0] write_row;
   logic [ROW_W-1:0] read_row;
+  logic [ROW_W-1:0] capture_row;
   logic [BX_FREE_W-1:0] write_bx;
 
   logic hit_en;
@@ -49,8 +52,12 @@ module lia_ring
   logic [$clog2(HIT_WORDS)-1:0] hit_addr;
   logic [ROW_BITS-1:0] hit_wdata;
   logic [ROW_BITS-1:0] hit_rdata;
+  logic hit_pick;
   logic hit_read;
   logic hit_read_r;
+  logic hit_bypass;
+  logic hit_bypass_r;
+  logic [ROW_BITS-1:0] bypass_row;
   logic capture_window_r;
 
   logic lct_write;
@@ -70,6 +77,7 @@ module lia_ring
   assign read_window = !read_offset[PHASE_W-1];
   assign write_row = write_offset[ROW_W-1:0];
   assign read_row = read_offset[ROW_W-1:0];
+  assign capture_row = ROW_W'(i_phase - HIT_CAPTURE_PHASE);
 
   // hits of BX b are on i_hits from phase 5 of BX b+1 to phase 4 of BX b+2
   assign write_bx = i_bx_free - HIT_WRITE_AGE;
@@ -81,8 +89,19 @@ module lia_ring
     end
   end
 
+  // A bin read one BX after its own is taken from the hit vector, because its hits reach the ring only
+  // in the next BX. The vector holds them until phase 4 of that BX, after the last capture.
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      bypass_row[s*ROW_SLICE_BITS+:ROW_SLICE_BITS] =
+          i_hits[s*SLICE_CHANNELS+int'(capture_row)*ROW_SLICE_BITS+:ROW_SLICE_BITS];
+    end
+  end
+
   // hit ring
-  assign hit_read = read_window && i_copy && i_bin_valid;
+  assign hit_pick = read_window && i_copy && i_bin_valid;
+  assign hit_read = hit_pick && !i_bin_bypass;
+  assign hit_bypass = hit_pick && i_bin_bypass;
   assign hit_we = write_window;
   assign hit_en = write_window || hit_read;
   assign hit_addr = write_window ? {write_bx[RING_ADDR_W-1:0], write_row} :
@@ -103,9 +122,11 @@ module lia_ring
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hit_read_r <= 1'b0;
+      hit_bypass_r <= 1'b0;
       capture_window_r <= 1'b0;
     end else begin
       hit_read_r <= hit_read;
+      hit_bypass_r <= hit_bypass;
       capture_window_r <= read_window;
     end
   end
@@ -113,16 +134,21 @@ module lia_ring
   // a bin from before reset was never written and reads as zero
   always_ff @(posedge i_clk) begin
     if (capture_window_r) begin
-      o_row <= hit_read_r ? hit_rdata : '0;
+      if (hit_bypass_r) begin
+        o_row <= bypass_row;
+      end else begin
+        o_row <= hit_read_r ? hit_rdata : '0;
+      end
     end
   end
 
   // lct history
   // Every entry is cleared two BX after its own BX, before its word can be stored, so an entry skipped
-  // by a drift delay change reads as zero in every lap.
+  // by a drift delay change reads as zero in every lap. A bin taken from the hit vector precedes its
+  // word and is not read.
   assign lct_write = (i_phase == LCT_WRITE_PHASE);
   assign lct_clear = (i_phase == LCT_CLEAR_PHASE);
-  assign lct_read = (i_phase == LCT_READ_PHASE) && i_copy && i_bin_valid;
+  assign lct_read = (i_phase == LCT_READ_PHASE) && i_copy && i_bin_valid && !i_bin_bypass;
   assign lct_en = lct_write || lct_clear || lct_read;
   assign lct_we = lct_write || lct_clear;
 
@@ -194,6 +220,31 @@ module lia_ring
   ) != 3'd4 |-> $stable(
       i_bin
   ));
+
+  a_hit_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hit_read |-> (i_bx_free - i_bin) >= HIT_WRITE_AGE);
+
+  a_bypass_bin_on_hit_vector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hit_bypass |-> i_bin == write_bx + BX_FREE_W'(i_phase != '0));
+
+  a_bypass_without_ram_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_bypass |-> !(hit_en && !hit_we));
+
+  a_bypass_row_captured :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hit_bypass_r && capture_window_r |=> o_row == $past(
+      bypass_row
+  ));
+
+  a_bypass_no_lct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_phase == LCT_CAPTURE_PHASE && i_copy && i_bin_bypass |=> o_lct == '0);
+
+  a_lct_read_after_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lct_read |-> (i_bx_free - i_bin) >= HIT_WRITE_AGE);
 
   a_lct_word_after_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -49,7 +49,13 @@ Bin ``b`` is read in phases 5 to 7 of BX ``b + L + P + 1`` and phase 0 of the ne
 next written with the hits of BX ``b + 512`` in phase 1 of BX ``b + 514``. With ``L + P = 511`` the last
 read is in phase 0 of BX ``b + 513``, one BX before that write. The LCT word of bin ``b`` is written in
 phase 1 of BX ``b + d + 4`` and read in phase 5 of BX ``b + L + P + 1``, which comes later exactly when
-``d + 3 <= L + P``. The hits of bin ``b``, written in BX ``b + 2``, need only ``L + P >= 1``.
+``d + 3 <= L + P``.
+
+The hits of bin ``b`` are written in BX ``b + 2``, which is after the read when ``L + P = 0``. Such a bin
+is taken from the hit vector instead, which holds the hits of BX ``b`` from phase 5 of BX ``b + 1`` to
+phase 4 of BX ``b + 2`` and so covers the captures of rows 0 to 3 in phases 6, 7, 0 and 1. The rows reach
+the bin buffer in the same cycles as ring rows would. The engine marks the bin with the ``L`` and ``P`` it
+is copied with, and neither ring is read for it, so its LCT word is zero.
 
 Derandomizer
 ------------

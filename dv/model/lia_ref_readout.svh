@@ -54,6 +54,8 @@ class lia_ref_readout;
   // ring and history, by BX index
   protected bit [671:0] hits_history[int];
   protected bit [31:0] lct_history[int];
+  protected int lct_stored_history[int];
+  protected int read_bx;
 
   // copy engine in use
   protected int engine_latency;
@@ -81,6 +83,8 @@ class lia_ref_readout;
     info.delete();
     hits_history.delete();
     lct_history.delete();
+    lct_stored_history.delete();
+    read_bx = 0;
     active.delete();
     release_cycles.delete();
     count_l1a = 0;
@@ -151,8 +155,10 @@ class lia_ref_readout;
     return hits_history[b];
   endfunction
 
+  // a word stored after the BX in which its bin is read is missing
   function bit [31:0] bin_lct(int b);
     if (b < 0 || !lct_history.exists(b)) return '0;
+    if (lct_stored_history.exists(b) && lct_stored_history[b] > read_bx) return '0;
     return lct_history[b];
   endfunction
 
@@ -228,9 +234,10 @@ class lia_ref_readout;
 
   // Steps the copy engine through BX m+1. The hits and LCT word of BX m enter the history, the
   // notice of an L1A dated BX m arrives in cycle 8m+12 and bin m-L-P is read. The caller sets cfg
-  // to the configuration in effect during BX m+1.
+  // to the configuration in effect during BX m+1. A caller that gives the BX in which the LCT word
+  // of BX m is stored gets it only in bins read from that BX on.
   function void step_bx(int m, bit [671:0] hits_m, bit [31:0] lct_word_pretrig_m,
-                        lia_ref_bx_t rec_m, bit upset_flag);
+                        lia_ref_bx_t rec_m, bit upset_flag, int lct_stored_bx = -1);
     int k = m + 1;
     int notice = 8 * m + 12;
     int bin;
@@ -242,8 +249,11 @@ class lia_ref_readout;
     last_bx = m;
     hits_history[m] = hits_m;
     lct_history[m] = lct_word_pretrig_m;
+    if (lct_stored_bx >= 0) lct_stored_history[m] = lct_stored_bx;
+    read_bx = k;
     if (hits_history.exists(m - 1100)) hits_history.delete(m - 1100);
     if (lct_history.exists(m - 1100)) lct_history.delete(m - 1100);
+    if (lct_stored_history.exists(m - 1100)) lct_stored_history.delete(m - 1100);
 
     if (open_until < k) load_engine();
 

@@ -151,10 +151,10 @@ module tb_match;
     return {lct1, lct0};
   endfunction
 
-  // pre-trigger BX n reaches the LCT history only if some BX outputs it
-  function automatic bit lct_is_written(int n);
-    for (int v = n + 4; v <= n + 19; v++) if (v - drift_at(v) - 4 == n) return 1'b1;
-    return 1'b0;
+  // BX in which the LCT word of pre-trigger BX n is first stored, -1 if no BX outputs it
+  function automatic int lct_stored_bx(int n);
+    for (int v = n + 4; v <= n + 19; v++) if (v - drift_at(v) - 4 == n) return v;
+    return -1;
   endfunction
 
   // BX m's stimulus, made once in BX m+1 phase 4 and stepped into the model
@@ -162,6 +162,7 @@ module tb_match;
     bx_rec_t rec;
     lia_ref_bx_t ref_rec;
     bit [31:0] word;
+    int stored_bx;
     hits_at[m] = make_hits();
     word = make_lct_word(m);
     lct_at[m] = word;
@@ -192,7 +193,8 @@ module tb_match;
     ref_rec.test_pulse = 1'b0;
     ref_rec.bx0_error_flag = rec.bx0_error_flag;
     model.cfg = cfg_now;
-    model.step_bx(m, hits_at[m], lct_is_written(m) ? word : 32'h0, ref_rec, upset_level);
+    stored_bx = lct_stored_bx(m);
+    model.step_bx(m, hits_at[m], (stored_bx >= 0) ? word : 32'h0, ref_rec, upset_level, stored_bx);
   endtask
 
   // inputs of cycle t

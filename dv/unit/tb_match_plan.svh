@@ -204,6 +204,35 @@ function automatic void plan_test(string name);
       min_l1a = 10;
     end
 
+    // L + P of 0, served from the hit vector from reset on, then L + P changing between windows
+    "latency_zero": begin
+      run_bx = 4200;
+      hit_percent = 80;
+      lct_percent = 70;
+      cfg_at[0] = readout_cfg(0, 4, 0, 1);
+      l1a_at[0] = 1'b1;
+      add_l1as(1, 1300, 4, 20);
+      cfg_at[1350] = readout_cfg(0, 32, 0, 1);
+      add_l1as(1400, 1900, 60, 120);
+      cfg_at[1950] = readout_cfg(0, 1, 0, 1);
+      add_l1as(2000, 2300, 2, 5);
+      cfg_at[2350] = readout_cfg(4, 8, 2, 1);
+      add_l1as(2400, 2700, 1, 12);
+      for (int k = 0; k < 60; k++) begin
+        logic [LATENCY_W-1:0] latency = LATENCY_W'($urandom_range(0, 6));
+        logic [PRE_BINS_W-1:0] pre_bins = PRE_BINS_W'($urandom_range(0, 2));
+        if ($urandom_range(1) == 0) begin
+          latency  = '0;
+          pre_bins = '0;
+        end
+        cfg_at[2750+20*k+$urandom_range(0, 10)] =
+            readout_cfg(latency, WINDOW_W'($urandom_range(1, 6)), pre_bins, 1);
+      end
+      add_l1as(2750, 3950, 3, 12);
+      done_delay_max = 8;
+      min_l1a = 300;
+    end
+
     "dump_modes": begin
       for (int mode = 0; mode < 4; mode++) begin
         if (mode == 0) cfg_at[0] = readout_cfg(120, 8, 2, 0);

@@ -142,15 +142,17 @@ task automatic readout_drain(int max_bx = 40000);
 endtask
 
 // min_events counts L1As sent; with lost_allowed, the L1As that the model counts as lost are taken off
-task automatic readout_end(string name, int min_events = 1, bit lost_allowed = 0);
-  int total;
+task automatic readout_settle(int min_events = 1, bit lost_allowed = 0);
   int required;
   readout_drain();
   u_sb.drain_check();
   required = lost_allowed ? min_events - u_sb.readout.count_lost : min_events;
   if (u_sb.events_compared < required)
     readout_fail($sformatf("only %0d events compared, %0d required", u_sb.events_compared, required));
-  total = readout_errors + u_sb.errors + u_sink.errors + u_jtag.errors;
+endtask
+
+task automatic readout_verdict(string name);
+  int total = readout_errors + u_sb.errors + u_sink.errors + u_jtag.errors;
   $display("FIGURE %s_events %0d", name, u_sb.events_compared);
   $display("FIGURE %s_words %0d", name, u_sb.event_words_compared);
   $display("FIGURE %s_overflow %0d", name, u_sb.readout.count_overflow);
@@ -162,6 +164,11 @@ task automatic readout_end(string name, int min_events = 1, bit lost_allowed = 0
     $display("TEST %s FAILED: %0d errors", name, total);
     $fatal(1, "readout test failed");
   end
+endtask
+
+task automatic readout_end(string name, int min_events = 1, bit lost_allowed = 0);
+  readout_settle(min_events, lost_allowed);
+  readout_verdict(name);
 endtask
 
 // one L1A with a track in its window
@@ -457,10 +464,13 @@ endtask
 
 // power-up defaults, mean L1A spacing 20 BX, ready in half the cycles, noise and tracks
 task automatic test_readout_target(bit throttle);
+  string name = throttle ? "readout_target" : "readout_target_unthrottled";
   int length_bx = 200_000;
   int withheld = 0;
   int last_start = -100;
   int stop;
+  int overflow_flags = 0;
+  int lost_flags = 0;
   bit scratch_done = 0;
   void'($value$plusargs("READOUT_BX=%d", length_bx));
   readout_wait_reset_done();
@@ -503,23 +513,37 @@ task automatic test_readout_target(bit throttle);
   end
   readout_measure = 0;
   wait (scratch_done);
-  $display("FIGURE readout_target_l1a %0d", u_sb.fast.l1a_bx.size());
-  $display("FIGURE readout_target_l1a_withheld %0d", withheld);
-  $display("FIGURE readout_target_busy_bx_percent %0.4f",
-           100.0 * readout_busy_bx / (readout_bx_counted == 0 ? 1 : readout_bx_counted));
-  $display("FIGURE readout_target_busy_cycle_percent %0.4f",
-           100.0 * readout_busy_cycles / (8 * (readout_bx_counted == 0 ? 1 : readout_bx_counted)));
-  if (throttle) begin
-    if (u_sb.readout.count_overflow != 0 || u_sb.readout.count_lost != 0)
-      readout_fail($sformatf(
-                   "%0d overflow and %0d lost events with throttling",
-                   u_sb.readout.count_overflow,
-                   u_sb.readout.count_lost
-                   ));
-    if (100.0 * readout_busy_bx >= 1.0 * readout_bx_counted)
-      readout_fail($sformatf("busy in %0d of %0d BX", readout_busy_bx, readout_bx_counted));
+  readout_settle(length_bx / 40);
+
+  // targets, on the model's counts and on the flags of the received events
+  foreach (u_sb.dut_events[i]) begin
+    if (u_sb.dut_events[i].size() > 2) begin
+      if (u_sb.dut_events[i][2][0]) overflow_flags++;
+      if (u_sb.dut_events[i][2][1]) lost_flags++;
+    end
   end
-  readout_end(throttle ? "readout_target" : "readout_target_unthrottled", 100);
+  $display("FIGURE %s_l1a %0d", name, u_sb.fast.l1a_bx.size());
+  $display("FIGURE %s_l1a_withheld %0d", name, withheld);
+  $display("FIGURE %s_busy_bx_percent %0.4f", name,
+           100.0 * readout_busy_bx / (readout_bx_counted == 0 ? 1 : readout_bx_counted));
+  $display("FIGURE %s_busy_cycle_percent %0.4f", name,
+           100.0 * readout_busy_cycles / (8 * (readout_bx_counted == 0 ? 1 : readout_bx_counted)));
+  if (u_sb.readout.count_overflow != 0 || overflow_flags != 0)
+    readout_fail($sformatf(
+                 "%0d overflow events in the model, %0d flagged in the events received",
+                 u_sb.readout.count_overflow,
+                 overflow_flags
+                 ));
+  if (u_sb.readout.count_lost != 0 || lost_flags != 0)
+    readout_fail($sformatf(
+                 "%0d L1As lost in the model, %0d lost flags in the events received",
+                 u_sb.readout.count_lost,
+                 lost_flags
+                 ));
+  if (readout_bx_counted == 0) readout_fail("no BX measured");
+  else if (100.0 * readout_busy_bx >= 1.0 * readout_bx_counted)
+    readout_fail($sformatf("busy in %0d of %0d BX", readout_busy_bx, readout_bx_counted));
+  readout_verdict(name);
 endtask
 
 // readout test by name; found is 0 for a name not handled here

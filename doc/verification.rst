@@ -368,6 +368,30 @@ Fast-control and configuration tests
        TRIG_CTRL, the upset flag and CNT_UPSET are back at their reset values, and the traffic after each
        reset matches the model. An assertion fails the run.
 
+Readout target and busy
+-----------------------
+
+``make targets`` measures the readout target at the power-up defaults (8-bin windows) over 200,000 BX.
+L1As come at random with a mean spacing of 20 BX, tracks in 2% of BX and noise, and the link is ready in
+a random half of the cycles. ``readout_target`` uses a trigger source that honours ``o_busy`` at the bound
+of the specification. The source reads ``o_busy`` in every cycle and withholds any L1A that would be dated
+later than one BX after the BX in which it first saw ``o_busy`` high. ``readout_target_unthrottled``
+ignores ``o_busy``. Both runs fail on an overflow event or a lost L1A, in the model or in the flags of the
+received events, and when ``o_busy`` is high in 1% of BX or more. Every event is compared with the model.
+
+While the source honours ``o_busy``, every L1A is checked against the bound at the pins. The L1A dated to
+BX ``d`` fails when ``o_busy`` was high in every cycle from phase 7 of BX ``d - 2`` to the cycle before
+its pulse began.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``readout_target``, ``readout_target_unthrottled``
+     - The readout target as above. ``+READOUT_BX`` sets the length of the run.
+
 Cover points
 ------------
 

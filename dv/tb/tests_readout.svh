@@ -12,9 +12,19 @@ int readout_last_sample;
 int readout_l1as_issued;
 bit readout_measure;
 
+// trigger source and its reaction to o_busy
+int readout_source_busy_bx;
+int readout_source_withheld;
+bit readout_reaction_on;
+bit readout_l1a_level;
+int readout_l1a_starts[$];
+int readout_reaction_checked;
+int readout_l1a_in_busy;
+
 initial begin
   readout_last_l1a_bx = -1;
   readout_last_sample = -100;
+  readout_source_busy_bx = -1;
 end
 
 function automatic void readout_fail(string message);
@@ -42,16 +52,61 @@ function automatic void readout_check_busy();
   if (limit + 1 > readout_busy_checked) readout_busy_checked = limit + 1;
 endfunction
 
-// o_busy of every cycle since reset, busy BX while measuring
+// An L1A dated to BX d is late when o_busy was high in every cycle from phase 7 of BX d - 2 to
+// the cycle before its pulse began. The source then still saw a busy that it had first seen in
+// BX d - 2 or earlier. L1As pair with pulses in order, so every pulse must make exactly one L1A.
+function automatic void readout_check_reaction();
+  while (readout_reaction_checked < u_sb.fast.l1a_bx.size() &&
+         readout_reaction_checked < readout_l1a_starts.size()) begin
+    int dated = u_sb.fast.l1a_bx[readout_reaction_checked];
+    int start = readout_l1a_starts[readout_reaction_checked];
+    bit late = 1'b1;
+    readout_reaction_checked++;
+    if (start < 8 * dated - 7 || start > 8 * dated + 7) begin
+      readout_fail($sformatf("L1A of BX %0d paired with a pulse from sample %0d", dated, start));
+      continue;
+    end
+    if (start > 0 && readout_busy_trace[start-1] === 1'b1) readout_l1a_in_busy++;
+    for (int t = 8 * dated - 9; t < start; t++)
+    if (t < 0 || readout_busy_trace[t] !== 1'b1) late = 1'b0;
+    if (late)
+      readout_fail($sformatf(
+                   "L1A of BX %0d from sample %0d, o_busy high since BX %0d or earlier",
+                   dated,
+                   start,
+                   dated - 2
+                   ));
+  end
+endfunction
+
+function automatic void readout_reaction_final();
+  readout_check_reaction();
+  if (readout_reaction_checked == 0) readout_fail("no L1A for the reaction check");
+  if (readout_reaction_checked != u_sb.fast.l1a_bx.size() ||
+      readout_reaction_checked != readout_l1a_starts.size())
+    readout_fail($sformatf(
+                 "reaction checked on %0d L1As, %0d accepted from %0d pulses",
+                 readout_reaction_checked,
+                 u_sb.fast.l1a_bx.size(),
+                 readout_l1a_starts.size()
+                 ));
+endfunction
+
+// o_busy of every cycle since reset, busy BX while measuring, the first sample of every L1A pulse
 function automatic void readout_sample();
   if (!rst_n) begin
     readout_busy_trace.delete();
     readout_busy_checked = 1;
-    readout_busy_in_bx   = 0;
-    readout_last_sample  = -100;
+    readout_busy_in_bx = 0;
+    readout_last_sample = -100;
+    readout_l1a_level = 1'b0;
+    readout_l1a_starts.delete();
+    readout_reaction_checked = 0;
     return;
   end
   readout_busy_trace.push_back(busy);
+  if (l1a === 1'b1 && !readout_l1a_level) readout_l1a_starts.push_back(cycle);
+  readout_l1a_level = (l1a === 1'b1);
   if (busy === 1'b1) begin
     readout_busy_in_bx = 1;
     if (readout_measure) readout_busy_cycles++;
@@ -63,6 +118,7 @@ function automatic void readout_sample();
     end
     readout_busy_in_bx = 0;
     readout_check_busy();
+    if (readout_reaction_on) readout_check_reaction();
   end
 endfunction
 
@@ -85,6 +141,26 @@ function automatic void readout_l1a(int bx, int phase = -1);
   strobes.nominal(STROBE_L1A, bx, phase);
   readout_last_sample = 8 * bx + phase;
   if (bx > readout_last_l1a_bx) readout_last_l1a_bx = bx;
+  readout_l1as_issued++;
+endfunction
+
+// One cycle of the trigger source, called just after the edge that ends the cycle. It reads o_busy
+// of that cycle and, with throttle, issues no L1A dated later than one BX after the BX in which it
+// first saw o_busy high. The pins of the next cycle can already be driven at this edge, so a wanted
+// pulse starts two samples later, and the L1A is accepted at its second sample.
+function automatic void readout_source_step(bit throttle, bit want);
+  int start = cycle + 2;
+  int dated = (start + 1) / 8;
+  if (busy !== 1'b1) readout_source_busy_bx = -1;
+  else if (readout_source_busy_bx < 0) readout_source_busy_bx = cycle / 8;
+  if (!want || start + 1 < readout_last_sample + 8) return;
+  if (throttle && readout_source_busy_bx >= 0 && dated > readout_source_busy_bx + 1) begin
+    readout_source_withheld++;
+    return;
+  end
+  strobes.pulse(STROBE_L1A, start, 4);
+  readout_last_sample = start + 1;
+  if (dated > readout_last_l1a_bx) readout_last_l1a_bx = dated;
   readout_l1as_issued++;
 endfunction
 
@@ -146,6 +222,7 @@ task automatic readout_settle(int min_events = 1, bit lost_allowed = 0);
   int required;
   readout_drain();
   u_sb.drain_check();
+  if (readout_reaction_on) readout_reaction_final();
   required = lost_allowed ? min_events - u_sb.readout.count_lost : min_events;
   if (u_sb.events_compared < required)
     readout_fail($sformatf("only %0d events compared, %0d required", u_sb.events_compared, required));
@@ -157,6 +234,7 @@ task automatic readout_verdict(string name);
   $display("FIGURE %s_words %0d", name, u_sb.event_words_compared);
   $display("FIGURE %s_overflow %0d", name, u_sb.readout.count_overflow);
   $display("FIGURE %s_lost %0d", name, u_sb.readout.count_lost);
+  if (readout_reaction_on) $display("FIGURE %s_l1a_in_busy %0d", name, readout_l1a_in_busy);
   if (total == 0) begin
     $display("TEST %s PASSED", name);
     $finish;
@@ -466,8 +544,6 @@ endtask
 task automatic test_readout_target(bit throttle);
   string name = throttle ? "readout_target" : "readout_target_unthrottled";
   int length_bx = 200_000;
-  int withheld = 0;
-  int last_start = -100;
   int stop;
   int overflow_flags = 0;
   int lost_flags = 0;
@@ -476,6 +552,7 @@ task automatic test_readout_target(bit throttle);
   readout_wait_reset_done();
   chamber.noise_on = 1;
   u_sink.ready_percent = 50;
+  readout_reaction_on = throttle;
   readout_wait_bx(130);
   readout_measure = 1;
   stop = 8 * (cycle / 8 + length_bx);
@@ -493,22 +570,11 @@ task automatic test_readout_target(bit throttle);
     end
   join_none
 
-  // The source sees o_busy eight cycles late and starts a pulse two samples after it decides,
-  // keeping pulse starts eight samples apart so that no two strobes merge.
+  // a pulse wanted in one cycle in 152, and none within eight samples of the last
   while (cycle < stop) begin
-    int start = cycle + 2;
-    bit busy_seen = (cycle >= 8) && readout_busy_trace[cycle-8];
     if (cycle % 8 == 0 && $urandom_range(99, 0) < 2)
       void'(chamber.add_track(cycle / 8 + 4, $urandom_range(chamber.num_keys() - 1, 0)));
-    if ($urandom_range(151, 0) == 0 && start >= last_start + 8) begin
-      if (throttle && busy_seen) begin
-        withheld++;
-      end else begin
-        strobes.pulse(STROBE_L1A, start, 4);
-        last_start = start;
-        readout_last_l1a_bx = (start + 1) / 8;
-      end
-    end
+    readout_source_step(throttle, $urandom_range(151, 0) == 0);
     @(posedge clk);
   end
   readout_measure = 0;
@@ -523,7 +589,7 @@ task automatic test_readout_target(bit throttle);
     end
   end
   $display("FIGURE %s_l1a %0d", name, u_sb.fast.l1a_bx.size());
-  $display("FIGURE %s_l1a_withheld %0d", name, withheld);
+  $display("FIGURE %s_l1a_withheld %0d", name, readout_source_withheld);
   $display("FIGURE %s_busy_bx_percent %0.4f", name,
            100.0 * readout_busy_bx / (readout_bx_counted == 0 ? 1 : readout_bx_counted));
   $display("FIGURE %s_busy_cycle_percent %0.4f", name,

@@ -381,7 +381,8 @@ received events, and when ``o_busy`` is high in 1% of BX or more. Every event is
 
 While the source honours ``o_busy``, every L1A is checked against the bound at the pins. The L1A dated to
 BX ``d`` fails when ``o_busy`` was high in every cycle from phase 7 of BX ``d - 2`` to the cycle before
-its pulse began.
+its pulse began. The random source seldom wants an L1A in the BX after ``o_busy`` rises, so the bound
+itself is reached mainly in ``readout_busy_reaction``.
 
 .. list-table::
    :header-rows: 1
@@ -391,6 +392,12 @@ its pulse began.
      - What it checks
    * - ``readout_target``, ``readout_target_unthrottled``
      - The readout target as above. ``+READOUT_BX`` sets the length of the run.
+   * - ``readout_busy_reaction``
+     - The link is stalled with five events pending, and the source that honours ``o_busy`` wants an L1A
+       at one random phase of every BX from ``l`` to ``l + 12``. L1As are accepted in BX ``l``, ``l + 1``
+       and ``l + 2`` only, and ``o_busy`` is low up to phase 4 of BX ``l + 1`` and high from phase 5. The
+       pending events reach eight and no more, and none overflows or is lost. Once the link is released,
+       every event is compared with the model.
 
 Cover points
 ------------
@@ -502,7 +509,7 @@ Design-review cases
    * - DR-9
      - ``fast_stray_bx0``, ``fast_slip``, ``fast_bx0_error``, ``readout_bx0_error``
    * - DR-10
-     - ``readout_target``, ``readout_target_unthrottled``
+     - ``readout_target``, ``readout_target_unthrottled``, ``readout_busy_reaction``
    * - DR-11
      - ``trig_robustness``
    * - DR-12

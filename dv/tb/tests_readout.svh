@@ -612,6 +612,78 @@ task automatic test_readout_target(bit throttle);
   readout_verdict(name);
 endtask
 
+// Link stalled with five events pending, then a source that honours o_busy at the bound and wants
+// an L1A in every BX from l on. The L1A of BX l makes the sixth pending event, so o_busy rises in
+// phase 5 of BX l + 1 and the source stops after BX l + 2 with eight events pending.
+task automatic test_readout_busy_reaction();
+  int bx;
+  int first;
+  int phase;
+  int rise;
+  int most_pending = 0;
+  int accepted[$];
+  readout_wait_reset_done();
+  chamber.noise_on = 1;
+  u_sink.ready_percent = 0;
+  readout_reaction_on = 1;
+
+  // five events pending
+  bx = cycle / 8 + 150;
+  for (int i = 0; i < 5; i++) begin
+    readout_track_in_window(bx, $urandom_range(7, 0), 120, 2);
+    readout_l1a(bx);
+    bx += $urandom_range(12, 2);
+  end
+
+  // an L1A wanted at one phase of every BX from l to l + 12
+  first = bx + 20;
+  phase = $urandom_range(7, 0);
+  rise  = 8 * (first + 1) + 5;
+  $display("L1As wanted in BX %0d to %0d at phase %0d, o_busy expected from cycle %0d", first,
+           first + 12, phase, rise);
+  for (int b = first; b < first + 3; b++) readout_track_in_window(b, $urandom_range(7, 0), 120, 2);
+  readout_wait_bx(first - 2);
+  while (cycle < 8 * (first + 13)) begin
+    int wanted_bx = (cycle + 3) / 8;
+    readout_source_step(1,
+                        (cycle + 3) % 8 == phase && wanted_bx >= first && wanted_bx < first + 13);
+    @(posedge clk);
+  end
+  readout_wait_bx(first + 60);
+
+  // o_busy, pending events and L1As against the specification, once the model has them
+  for (int t = 8 * (first - 2); t < 8 * (first + 58); t++) begin
+    bit expected = (t >= rise);
+    if (readout_busy_trace[t] !== expected) begin
+      readout_fail(
+          $sformatf(
+          "o_busy %b in cycle %0d, rise expected in cycle %0d", readout_busy_trace[t], t, rise));
+      break;
+    end
+    if (u_sb.readout.pending_at(t) > most_pending) most_pending = u_sb.readout.pending_at(t);
+  end
+  if (most_pending != 8)
+    readout_fail($sformatf("%0d events pending at most, 8 expected", most_pending));
+  if (u_sb.readout.count_overflow != 0 || u_sb.readout.count_lost != 0)
+    readout_fail(
+        $sformatf(
+        "%0d overflow and %0d lost events", u_sb.readout.count_overflow, u_sb.readout.count_lost));
+  accepted = u_sb.fast.l1a_bx;
+  if (accepted.size() != 8)
+    readout_fail($sformatf("%0d L1As accepted, 8 expected", accepted.size()));
+  else
+    for (int i = 0; i < 3; i++)
+      if (accepted[5+i] != first + i)
+        readout_fail($sformatf(
+                     "L1A %0d dated to BX %0d, expected %0d", 5 + i, accepted[5+i], first + i));
+  if (readout_source_withheld != 10)
+    readout_fail($sformatf("%0d L1As withheld, 10 expected", readout_source_withheld));
+
+  // link released, every event against the model
+  u_sink.ready_percent = 50;
+  readout_end("readout_busy_reaction", 8);
+endtask
+
 // readout test by name; found is 0 for a name not handled here
 task automatic readout_test(string name, output bit found);
   found = 1;
@@ -681,6 +753,10 @@ task automatic readout_test(string name, output bit found);
     "readout_target_unthrottled":
     fork
       test_readout_target(0);
+    join
+    "readout_busy_reaction":
+    fork
+      test_readout_busy_reaction();
     join
     default: found = 0;
   endcase

@@ -177,6 +177,10 @@ Fast-control and configuration tests
      - Auto resync on, BX0 every orbit of 200 BX and one stray BX0. Counted once, no BXN change.
    * - ``fast_slip``
      - Auto resync on, the BX0 phase slips by 7 BX. Two errors, realignment one orbit after the slip.
+   * - ``fast_resync_bx0_candidate``
+     - Auto resync on, orbit of 27. A resync in the BX of a mismatching BX0 (sampled before and after
+       it), one or two BX before it, or in the BX of the next one an orbit later, which then only
+       becomes the candidate. H1 of an L1A two BX after each BX0 carries the BXN of the specification.
    * - ``fast_orbit_offsets``
      - Orbit length, BXN offset and L1A offset changed, the L1A counter wrapping past 2^24, BXN wrapping
        at both orbit lengths.
@@ -396,6 +400,37 @@ Readout tests
        ``N`` and ``P`` with ``L + P`` below ``d + 3`` read those entries a lap later, before their own
        words are stored, and must find no old word.
 
+Readout target and busy
+-----------------------
+
+``make targets`` measures the readout target at the power-up defaults (8-bin windows) over 200,000 BX.
+L1As come at random with a mean spacing of 20 BX, tracks in 2% of BX and noise, and the link is ready in
+a random half of the cycles. ``readout_target`` uses a trigger source that honours ``o_busy`` at the bound
+of the specification. The source reads ``o_busy`` in every cycle and withholds any L1A that would be dated
+later than one BX after the BX in which it first saw ``o_busy`` high. ``readout_target_unthrottled``
+ignores ``o_busy``. Both runs fail on an overflow event or a lost L1A, in the model or in the flags of the
+received events, and when ``o_busy`` is high in 1% of BX or more. Every event is compared with the model.
+
+While the source honours ``o_busy``, every L1A is checked against the bound at the pins. The L1A dated to
+BX ``d`` fails when ``o_busy`` was high in every cycle from phase 7 of BX ``d - 2`` to the cycle before
+its pulse began. The random source seldom wants an L1A in the BX after ``o_busy`` rises, so the bound
+itself is reached mainly in ``readout_busy_reaction``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``readout_target``, ``readout_target_unthrottled``
+     - The readout target as above. ``+READOUT_BX`` sets the length of the run.
+   * - ``readout_busy_reaction``
+     - The link is stalled with five events pending, and the source that honours ``o_busy`` wants an L1A
+       at one random phase of every BX from ``l`` to ``l + 12``. L1As are accepted in BX ``l``, ``l + 1``
+       and ``l + 2`` only, and ``o_busy`` is low up to phase 4 of BX ``l + 1`` and high from phase 5. The
+       pending events reach eight and no more, and none overflows or is lost. Once the link is released,
+       every event is compared with the model.
+
 Cover points
 ------------
 
@@ -506,7 +541,7 @@ Design-review cases
    * - DR-9
      - ``fast_stray_bx0``, ``fast_slip``, ``fast_bx0_error``, ``readout_bx0_error``
    * - DR-10
-     - ``readout_target``, ``readout_target_unthrottled``
+     - ``readout_target``, ``readout_target_unthrottled``, ``readout_busy_reaction``
    * - DR-11
      - ``trig_robustness``
    * - DR-12
@@ -749,6 +784,9 @@ the write.
        and a hot line and a lowered drift delay, and CNT_CLCT against the CLCTs seen on ``o_clct``.
    * - ``clct_fast``
      - BC reset with an offset, a short orbit, misplaced BX0, resync clearing the flag, automatic resync.
+   * - ``clct_fast_resync_bx0_candidate``
+     - The rounds of ``fast_resync_bx0_candidate`` with a track in every BX. The ``bxn`` field of every
+       CLCT, before and after the realignment, carries the BXN of the specification.
    * - ``clct_random``
      - Thresholds, minimum patterns, drift delay, ghost distance, pattern masks, persistence, and the
        sample phase and BX delay of enabled CFEBs changed under traffic, with a disabled CFEB, random
@@ -946,6 +984,10 @@ worked out by hand.
    * - ``corr_bxn_resync``
      - BC reset and automatic resync with segments in flight, a slip, orbit wraps between a segment's BX
        and its capture, an orbit shorter than the expected difference, and delays of 4.
+   * - ``corr_fast_resync_bx0_candidate``
+     - The rounds of ``fast_resync_bx0_candidate`` with a matched track in every BX under the BXN check
+       of both inputs. Segments carrying the realigned BXN count no BXN error and, once a resync has
+       cleared the flags, set no sync error.
    * - ``corr_changes_inputs``
      - Every change of an input setting (sample phase, BX delay, enable) under traffic on both inputs,
        with the LCTs around the change, the flushed and lost counts.

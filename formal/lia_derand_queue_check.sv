@@ -74,11 +74,11 @@ module lia_derand_queue_check
   dump_mode_e dump_mode;
   logic [PTR_W-1:0] write_ptr;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic first_lap;
   logic copy;
   logic [BIN_W-1:0] copy_slot;
   logic [BX_FREE_W-1:0] bin;
   logic bin_valid;
+  logic bin_bypass;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [PENDING_W-1:0] pending;
   logic busy;
@@ -101,11 +101,11 @@ module lia_derand_queue_check
       .o_pre_bins(pre_bins),
       .o_dump_mode(dump_mode),
       .o_write_ptr(write_ptr),
-      .o_first_lap(first_lap),
       .o_copy(copy),
       .o_copy_slot(copy_slot),
       .o_bin(bin),
-      .o_bin_valid(bin_valid)
+      .o_bin_valid(bin_valid),
+      .o_bin_bypass(bin_bypass)
   );
 
   lia_derand_queue #(

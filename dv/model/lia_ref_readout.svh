@@ -24,7 +24,7 @@ class lia_ref_event;
   bit [6:0] slice_hits[$];
   bit lct_present[$];
   bit lct_free[$];
-  bit [31:0] lct_held[$];
+  bit [31:0] lct_final[$];
   bit [31:0] words[$];
 
   function bit complete();
@@ -181,8 +181,8 @@ class lia_ref_readout;
     lct_writes[b].push_back(entry);
   endfunction
 
-  // A bin read before its last LCT word was stored may miss that word or give the word stored by
-  // then. Without writes given through lct_stored the word of step_bx is exact.
+  // A bin read before its last LCT word is stored gets the word stored by then, zero when there is
+  // none. Without writes given for it the word of step_bx is taken.
   protected function bit lct_free_at(int b, int read_bx, output bit [31:0] held);
     held = '0;
     if (b < 0 || !lct_writes.exists(b) || lct_writes[b][$].bx <= read_bx) return 0;
@@ -190,8 +190,9 @@ class lia_ref_readout;
     return 1;
   endfunction
 
-  // Each free bin takes the choice that the seen event made, when it is one the ring allows, and
-  // the event is formatted again. Frames, word count and CRC are then compared as usual.
+  // The specification lets such a bin lack its word or carry the final one. Each free bin takes the
+  // choice that the seen event made, when it is one of these, and the event is formatted again.
+  // Frames, word count and CRC are then compared as usual.
   function void match_free_lcts(int index, bit [31:0] seen[$]);
     lia_ref_event ev = info[index];
     int position = 4;
@@ -205,19 +206,23 @@ class lia_ref_readout;
       if (map[i]) position++;
       if (!ev.lct_free[i]) continue;
       lct_free_bins++;
-      if (ev.lct_present[i]) lct_free_words++;
+      if (present(ev.lct_final[i])) lct_free_words++;
+      if (!map[i] && present(ev.lct_final[i])) lct_free_missing++;
       if (!map[i] && ev.lct_present[i]) begin
-        lct_free_missing++;
         ev.lct[i] = '0;
         ev.lct_present[i] = 1'b0;
         changed = 1'b1;
-      end else if (map[i] && word != ev.lct[i] && word == ev.lct_held[i]) begin
+      end else if (map[i] && word != ev.lct[i] && word == ev.lct_final[i]) begin
         ev.lct[i] = word;
         ev.lct_present[i] = 1'b1;
         changed = 1'b1;
       end
     end
     if (changed) format_event(ev);
+  endfunction
+
+  static function bit present(bit [31:0] word);
+    return word[0] | word[16];
   endfunction
 
   function bit [6:0] slice_mask_of(bit [671:0] hits);
@@ -292,9 +297,10 @@ class lia_ref_readout;
 
   // Steps the copy engine through BX m+1. The hits and LCT word of BX m enter the history, the
   // notice of an L1A dated BX m arrives in cycle 8m+12 and bin m-L-P is read. The caller sets cfg
-  // to the configuration in effect during BX m+1.
+  // to the configuration in effect during BX m+1. A caller that gives the BX in which the LCT word
+  // of BX m is stored, here or through lct_stored, gets it only in bins read from that BX on.
   function void step_bx(int m, bit [671:0] hits_m, bit [31:0] lct_word_pretrig_m,
-                        lia_ref_bx_t rec_m, bit upset_flag);
+                        lia_ref_bx_t rec_m, bit upset_flag, int lct_stored_bx = -1);
     int k = m + 1;
     int notice = 8 * m + 12;
     int bin;
@@ -306,6 +312,7 @@ class lia_ref_readout;
     last_bx = m;
     hits_history[m] = hits_m;
     lct_history[m] = lct_word_pretrig_m;
+    if (lct_stored_bx >= 0) lct_stored(m, lct_stored_bx, lct_word_pretrig_m);
     if (hits_history.exists(m - 1100)) hits_history.delete(m - 1100);
     if (lct_history.exists(m - 1100)) lct_history.delete(m - 1100);
     if (lct_writes.exists(m - 1100)) lct_writes.delete(m - 1100);
@@ -362,14 +369,16 @@ class lia_ref_readout;
       foreach (active[i]) begin
         lia_ref_event ev = active[i];
         bit [31:0] held;
+        bit free;
         if (bin < ev.first_bx || bin >= ev.first_bx + ev.window) continue;
         if (bin == ev.first_bx) ev.first_bin = next_slot;
+        free = lct_free_at(bin, k, held);
         ev.hits.push_back(bin_hits(bin));
-        ev.lct.push_back(bin_lct(bin));
+        ev.lct.push_back(free ? held : bin_lct(bin));
         ev.slice_hits.push_back(slice_mask_of(bin_hits(bin)));
-        ev.lct_present.push_back(bin_lct(bin) [0] | bin_lct(bin) [16]);
-        ev.lct_free.push_back(lct_free_at(bin, k, held));
-        ev.lct_held.push_back(held);
+        ev.lct_present.push_back(present(ev.lct[$]));
+        ev.lct_free.push_back(free);
+        ev.lct_final.push_back(bin_lct(bin));
         if (ev.complete()) begin
           ev.ready_bx = k;
           format_event(ev);

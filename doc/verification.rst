@@ -67,8 +67,8 @@ line of every run gives the number left free.
    * - Event comparison
      - Every event equals the model's event word by word, and the number of events equals the model's.
        The chamber ID of H1 is the one in effect in the cycle in which the link sink first saw H1. A bin
-       read before the BX in which the ring stores its last LCT word (``L + P`` below ``d + 3``) may lack
-       that word or give the word the entry held when it was read. Its hits are compared exactly.
+       read before the BX in which the ring stores its last LCT word (``L + P`` below ``d + 3``) may carry
+       that word, the word the entry held when it was read, or none. Its hits are compared exactly.
    * - One event per L1A
      - Event ``i`` carries the number and the BXN of the L1A notice that the readout model gave it, the
        notices of the fast-control model come in order, and the notices passed over since the previous

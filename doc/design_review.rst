@@ -84,7 +84,8 @@ the findings R-13 to R-16, which were settled while the units were built.
      - medium
      - Summary flops let the formatter skip empty bins, LCT words are sent only for bins with an LCT, and
        the readout target is measured with the trigger source honouring busy.
-     - ``tb_alct readout_target`` and ``readout_target_unthrottled`` (``make targets``)
+     - ``tb_alct readout_target`` and ``readout_target_unthrottled`` (``make targets``),
+       ``readout_busy_reaction``
    * - R-11
      - Counters cleared every window W mask a channel that sticks just after a boundary only 2W after its
        onset.

@@ -67,7 +67,9 @@ line of every run gives the number left free.
        fast-control model alone.
    * - Event comparison
      - Every event equals the model's event word by word, and the number of events equals the model's.
-       The chamber ID of H1 is the one in effect in the cycle in which the link sink first saw H1.
+       The chamber ID of H1 is the one in effect in the cycle in which the link sink first saw H1. A bin
+       read before the BX in which the ring stores its last LCT word (``L + P`` below ``d + 3``) may carry
+       that word, the word the entry held when it was read, or none. Its hits are compared exactly.
    * - One event per L1A
      - Event ``i`` carries the number and the BXN of the L1A notice that the readout model gave it, the
        notices of the fast-control model come in order, and the notices passed over since the previous
@@ -378,6 +380,63 @@ Fast-control and configuration tests
        TRIG_CTRL, the upset flag and CNT_UPSET are back at their reset values, and the traffic after each
        reset matches the model. An assertion fails the run.
 
+Readout tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``readout_latency_zero``
+     - Noise of 3 % per channel and BX from BX 0, ``L + P = 0`` with window 4 and dump mode 1. L1As in
+       the first lap of the ring (one pair on consecutive BX) and four 12 BX apart after BX 600, then
+       four more and a few at random gaps at ``P = 1``. Every frame must hold the hits of its own BX,
+       while the LCT words, stored after the read, may be missing.
+   * - ``readout_lct_two_laps``
+     - Automatic masking off, stretch 15, drift delay 14, ``L + P = 20`` with window 16 and dump mode 0,
+       a six-layer track in nearly every BX for 600 BX. The drift delay is lowered to 0 in BX ``B``,
+       raised to 14 by the next write (about 160 BX later) and lowered to 0 again in BX ``B + 512``.
+       The L1A of BX ``B + 518`` must give a six-word event with a MAP of 0, in the model and in the
+       block.
+   * - ``readout_lct_two_laps_random``
+     - Tracks in nearly every BX for 200 BX, then one drop of the drift delay from a random 3 to 14 to a
+       lower value, so that the entries it skips last held LCT words a lap earlier. Windows of random
+       ``N`` and ``P`` with ``L + P`` below ``d + 3`` read those entries a lap later, before their own
+       words are stored, and must find no old word.
+
+Readout target and busy
+-----------------------
+
+``make targets`` measures the readout target at the power-up defaults (8-bin windows) over 200,000 BX.
+L1As come at random with a mean spacing of 20 BX, tracks in 2% of BX and noise, and the link is ready in
+a random half of the cycles. ``readout_target`` uses a trigger source that honours ``o_busy`` at the bound
+of the specification. The source reads ``o_busy`` in every cycle and withholds any L1A that would be dated
+later than one BX after the BX in which it first saw ``o_busy`` high. ``readout_target_unthrottled``
+ignores ``o_busy``. Both runs fail on an overflow event or a lost L1A, in the model or in the flags of the
+received events, and when ``o_busy`` is high in 1% of BX or more. Every event is compared with the model.
+
+While the source honours ``o_busy``, every L1A is checked against the bound at the pins. The L1A dated to
+BX ``d`` fails when ``o_busy`` was high in every cycle from phase 7 of BX ``d - 2`` to the cycle before
+its pulse began. The random source seldom wants an L1A in the BX after ``o_busy`` rises, so the bound
+itself is reached mainly in ``readout_busy_reaction``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``readout_target``, ``readout_target_unthrottled``
+     - The readout target as above. ``+READOUT_BX`` sets the length of the run.
+   * - ``readout_busy_reaction``
+     - The link is stalled with five events pending, and the source that honours ``o_busy`` wants an L1A
+       at one random phase of every BX from ``l`` to ``l + 12``. L1As are accepted in BX ``l``, ``l + 1``
+       and ``l + 2`` only, and ``o_busy`` is low up to phase 4 of BX ``l + 1`` and high from phase 5. The
+       pending events reach eight and no more, and none overflows or is lost. Once the link is released,
+       every event is compared with the model.
+
 Cover points
 ------------
 
@@ -488,7 +547,7 @@ Design-review cases
    * - DR-9
      - ``fast_stray_bx0``, ``fast_slip``, ``fast_bx0_error``, ``readout_bx0_error``
    * - DR-10
-     - ``readout_target``, ``readout_target_unthrottled``
+     - ``readout_target``, ``readout_target_unthrottled``, ``readout_busy_reaction``, ``readout_busy_reaction``
    * - DR-11
      - ``trig_robustness``
    * - DR-12
@@ -519,6 +578,8 @@ Requests that meet
      - ``cfg_change_readout``, ``readout_mode_change``
    * - Chamber ID change while an event waits for the link
      - ``readout_chamber_id_change``, ``readout_chamber_id_start``
+   * - Drift delay lowered with L1As in flight
+     - ``readout_drift_lower``, ``readout_lct_two_laps``, ``readout_lct_two_laps_random``
 
 The two triplication cases place the upset in the last cycle before the BX boundary at which the write
 takes effect. The tests first shift the TAP so that TCK is first seen low after Update-DR in phase 1,

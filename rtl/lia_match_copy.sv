@@ -17,11 +17,11 @@ module lia_match_copy
     output logic       [PRE_BINS_W-1:0] o_pre_bins,
     output dump_mode_e                  o_dump_mode,
     output logic       [       BIN_W:0] o_write_ptr,
-    output logic                        o_first_lap,
     output logic                        o_copy,
     output logic       [     BIN_W-1:0] o_copy_slot,
     output logic       [ BX_FREE_W-1:0] o_bin,
-    output logic                        o_bin_valid
+    output logic                        o_bin_valid,
+    output logic                        o_bin_bypass
 );
 
   localparam logic [PHASE_W-1:0] LOAD_PHASE = 3'd3;
@@ -30,7 +30,6 @@ module lia_match_copy
   localparam int REACH_W = LATENCY_W + 2;
   localparam int AGE_W = BX_FREE_W;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
-  localparam logic [AGE_W-1:0] FIRST_LAP_END = AGE_W'(RING_DEPTH + 2);
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
   localparam logic [WINDOW_W-1:0] WINDOW_LIMIT = WINDOW_W'(WINDOW_MAX);
 
@@ -188,11 +187,13 @@ module lia_match_copy
       o_copy_slot <= '0;
       o_bin <= '0;
       o_bin_valid <= 1'b0;
+      o_bin_bypass <= 1'b0;
     end else if (decide) begin
       o_copy <= copy_nxt;
       o_copy_slot <= write_ptr_q[BIN_W-1:0];
       o_bin <= i_bx_free - BX_FREE_W'(reach);
       o_bin_valid <= (REACH_W'(age_r) >= reach);
+      o_bin_bypass <= (engine_q.latency == '0) && (engine_q.pre_bins == '0);
     end
   end
 
@@ -200,7 +201,6 @@ module lia_match_copy
   assign o_pre_bins = engine_q.pre_bins;
   assign o_dump_mode = engine_q.dump_mode;
   assign o_write_ptr = write_ptr_q;
-  assign o_first_lap = (age_r < FIRST_LAP_END);
 
 `ifndef SYNTHESIS
   a_notice_at_decision :
@@ -224,6 +224,10 @@ module lia_match_copy
       i_rst_n
   ) |-> engine_q.window >= WINDOW_W'(1'b1) && engine_q.window <= WINDOW_LIMIT &&
       WINDOW_W'(engine_q.pre_bins) < engine_q.window);
+
+  a_bypass_bin_of_last_bx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_bin_bypass && i_phase > DECIDE_PHASE |-> o_bin == i_bx_free - BX_FREE_W'(1'b1));
 `endif
 
 endmodule

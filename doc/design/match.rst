@@ -18,7 +18,7 @@ Phase  Hit ring         LCT history      Bin buffer hits       Bin buffer LCT wo
 0      copy read row 3                   copy write row 1      formatter read
 1      write row 0      write            copy write row 2      formatter read
 2      write row 1                       copy write row 3      formatter read
-3      write row 2      first-lap clear  formatter read row 0  formatter read
+3      write row 2      clear            formatter read row 0  formatter read
 4      write row 3                       formatter read row 1  formatter read
 5      copy read row 0  copy read        formatter read row 2  formatter read
 6      copy read row 1                   formatter read row 3  formatter read
@@ -26,9 +26,9 @@ Phase  Hit ring         LCT history      Bin buffer hits       Bin buffer LCT wo
 =====  ===============  ===============  ====================  ====================
 
 The hits of BX ``b`` go to rows ``4*(b mod 512) + row`` in BX ``b + 2``. The output LCT word goes to
-entry ``n mod 512`` of the history with bit 9 of ``n = i_lct_bx_free`` as its lap bit. During the first 514
-BX after reset the history entry of BX ``m`` is also cleared in BX ``m + 2``, so an entry skipped by a
-lower drift delay never returns uninitialized contents.
+entry ``n mod 512`` of the history with bit 9 of ``n = i_lct_bx_free`` as its lap bit. The history entry of
+BX ``m`` is cleared in BX ``m + 2`` of every lap, before its word can be written, so an entry skipped by a
+lower drift delay reads as zero.
 
 Copy engine
 -----------
@@ -49,7 +49,13 @@ Bin ``b`` is read in phases 5 to 7 of BX ``b + L + P + 1`` and phase 0 of the ne
 next written with the hits of BX ``b + 512`` in phase 1 of BX ``b + 514``. With ``L + P = 511`` the last
 read is in phase 0 of BX ``b + 513``, one BX before that write. The LCT word of bin ``b`` is written in
 phase 1 of BX ``b + d + 4`` and read in phase 5 of BX ``b + L + P + 1``, which comes later exactly when
-``d + 3 <= L + P``. The hits of bin ``b``, written in BX ``b + 2``, need only ``L + P >= 1``.
+``d + 3 <= L + P``.
+
+The hits of bin ``b`` are written in BX ``b + 2``, which is after the read when ``L + P = 0``. Such a bin
+is taken from the hit vector instead, which holds the hits of BX ``b`` from phase 5 of BX ``b + 1`` to
+phase 4 of BX ``b + 2`` and so covers the captures of rows 0 to 3 in phases 6, 7, 0 and 1. The rows reach
+the bin buffer in the same cycles as ring rows would. The engine marks the bin with the ``L`` and ``P`` it
+is copied with, and neither ring is read for it, so its LCT word is zero.
 
 Derandomizer
 ------------

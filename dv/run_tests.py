@@ -230,6 +230,7 @@ def run_one(template, filelists, duts, build, top, test, seed, args, timeout, cw
         top=top,
         seed=seed,
         dut=duts.get(top, top),
+        work=os.path.join(build, f"{top}.{name}.work"),
         args=" ".join([f"+TEST={test}", f"+SEED={seed}"] + args),
     )
     with open(log_path, "w") as log:

@@ -8,7 +8,8 @@ FORMAL_PROOFS := lia_corr_match_shared lia_corr_match_alct_wide lia_corr_match_a
 FORMAL_BUILD = $(abspath $(BUILD))/formal
 FORMAL_SEED ?= 1
 FORMAL_SIM = $(subst {filelist},formal/lia_formal_tb.f,$(subst {top},lia_formal_tb,$(subst \
-	{seed},$(FORMAL_SEED),$(subst {dut},lia_derand_queue,$(subst {args},+incdir+rtl,$(SIM_TEMPLATE))))))
+	{seed},$(FORMAL_SEED),$(subst {dut},lia_derand_queue,$(subst {args},+incdir+rtl,$(subst \
+	{work},$(FORMAL_BUILD)/sim.work,$(SIM_TEMPLATE)))))))
 
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
 

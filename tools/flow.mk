@@ -1,8 +1,9 @@
 # Commands of the simulator, synthesis, layout and equivalence tools. The rest of the
 # build names only the variables below.
 
-# every run starts the device under test from a random state, then resets it
-SIM_TEMPLATE := poppy sim -F {filelist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} {args}
+# Every run starts the device under test from a random state, then resets it. Each run is
+# held to one core by tools/sim_run.py, because a run on every core costs far more processor time.
+SIM_TEMPLATE := python3 $(CURDIR)/tools/sim_run.py {work} -F {filelist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} {args}
 
 ELAB := gatesyn lint --rules chip --no-latches
 

@@ -547,7 +547,7 @@ Design-review cases
    * - DR-9
      - ``fast_stray_bx0``, ``fast_slip``, ``fast_bx0_error``, ``readout_bx0_error``
    * - DR-10
-     - ``readout_target``, ``readout_target_unthrottled``, ``readout_busy_reaction``, ``readout_busy_reaction``
+     - ``readout_target``, ``readout_target_unthrottled``, ``readout_busy_reaction``
    * - DR-11
      - ``trig_robustness``
    * - DR-12

@@ -801,7 +801,8 @@ endtask
 
 // SPY_STATUS, the spy bits of STATUS and every known slot against the spy model, once the model has
 // passed the BX of the reads. No arm may take effect in the meantime.
-task automatic spy_expect(output int rows, output int hits);
+// words: how many raw edge words of each slot are read, from word 0
+task automatic spy_expect(output int rows, output int hits, input int words = 3 * NUM_SLICES);
   bit [31:0] spy_status;
   bit [31:0] status;
   bit [31:0] data[16][$];
@@ -812,7 +813,7 @@ task automatic spy_expect(output int rows, output int hits);
   read_reg(u_sb.regs.ADDR_STATUS, status);
   if (!spy_status[0])
     for (int slot = 0; slot < 16; slot++)
-      u_jtag.reg_read_block(u_sb.regs.ADDR_SPY_DATA + 32 * slot, 3 * NUM_SLICES, data[slot]);
+      u_jtag.reg_read_block(u_sb.regs.ADDR_SPY_DATA + 32 * slot, words, data[slot]);
   read_bx = current_bx();
   while (u_sb.readout_next <= read_bx) wait_bx(1);
 

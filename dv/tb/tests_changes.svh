@@ -809,12 +809,15 @@ task automatic test_cfg_spy_never();
 endtask
 
 // Layer 0 alone never pre-triggers, so these hits give every BX its own edges without an LCT and
-// show which BX each slot holds.
+// show which BX each slot holds. They stay in slice 1 beside the tracks of slice 0, so the first
+// SPY_SLICE_WORDS words of a slot hold every edge of the test.
+localparam int SPY_SLICE_WORDS = 6;
+
 function automatic void spy_marks(int first_bx, int last_bx);
   for (int bx = first_bx; bx <= last_bx; bx++) begin
     if (bx <= current_bx() + 1) continue;
     for (int i = 0; i < 2; i++) begin
-      trig_hit($urandom_range(chamber.num_keys() - 1, 16), 0, bx, $urandom_range(4, 0), 4);
+      trig_hit($urandom_range(31, 16), 0, bx, $urandom_range(4, 0), 4);
     end
   end
 endfunction
@@ -882,7 +885,7 @@ task automatic test_cfg_spy_arm_lct_in_flight();
     end
     check(spy_next_lct(armed_bx, current_bx() - 20) == lct_bx, $sformatf(
           "first LCT word after the arm in BX %0d not in BX %0d", armed_bx, lct_bx));
-    spy_expect(rows, hits);
+    spy_expect(rows, hits, SPY_SLICE_WORDS);
     $display("spy round %0d: armed in BX %0d, LCT in BX %0d, post %0d, last BX %0d, %0d rows",
              round, armed_bx, lct_bx, posts[round], u_sb.spy.last_bx, rows);
     check(
@@ -913,7 +916,7 @@ task automatic test_cfg_spy_arm_lct_in_flight();
         "no LCT word in BX %0d", armed_bx - 4));
   check(spy_next_lct(armed_bx, current_bx() - 20) == lct_bx, $sformatf(
         "first LCT word after the second arm in BX %0d not in BX %0d", armed_bx, lct_bx));
-  spy_expect(rows, hits);
+  spy_expect(rows, hits, SPY_SLICE_WORDS);
   $display("spy rearm: armed again in BX %0d, LCT in BX %0d, last BX %0d, %0d rows", armed_bx,
            lct_bx, u_sb.spy.last_bx, rows);
   check(

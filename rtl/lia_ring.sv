@@ -82,21 +82,22 @@ module lia_ring
   // hits of BX b are on i_hits from phase 5 of BX b+1 to phase 4 of BX b+2
   assign write_bx = i_bx_free - HIT_WRITE_AGE;
 
-  always_comb begin
+  // row of the hit vector, 24 bits of every slice
+  function automatic logic [ROW_BITS-1:0] hit_row(input logic [NUM_CHANNELS-1:0] hits,
+                                                  input logic [ROW_W-1:0] row);
+    logic [ROW_BITS-1:0] picked;
     for (int s = 0; s < NUM_SLICES; s++) begin
-      hit_wdata[s*ROW_SLICE_BITS+:ROW_SLICE_BITS] =
-          i_hits[s*SLICE_CHANNELS+int'(write_row)*ROW_SLICE_BITS+:ROW_SLICE_BITS];
+      picked[s*ROW_SLICE_BITS+:ROW_SLICE_BITS] =
+          hits[s*SLICE_CHANNELS+int'(row)*ROW_SLICE_BITS+:ROW_SLICE_BITS];
     end
-  end
+    return picked;
+  endfunction
+
+  assign hit_wdata = hit_row(i_hits, write_row);
 
   // A bin read one BX after its own is taken from the hit vector, because its hits reach the ring only
   // in the next BX. The vector holds them until phase 4 of that BX, after the last capture.
-  always_comb begin
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      bypass_row[s*ROW_SLICE_BITS+:ROW_SLICE_BITS] =
-          i_hits[s*SLICE_CHANNELS+int'(capture_row)*ROW_SLICE_BITS+:ROW_SLICE_BITS];
-    end
-  end
+  assign bypass_row = hit_row(i_hits, capture_row);
 
   // hit ring
   assign hit_pick = read_window && i_copy && i_bin_valid;

@@ -306,6 +306,14 @@ module lia_tb_scoreboard
     spy.step(bx, cfg_of(bx).cfg, records[bx].bxn, word, pretrig, raw);
   endfunction
 
+  // the word of o_lct in BX bx as the ring stores it for bin, for the readout and the spy
+  function automatic void keep_sent(int bx, int bin, bit [31:0] word);
+    lct_by_pretrig[bin] = word;
+    readout.lct_stored(bin, bx, word);
+    lct_sent[bx] = word;
+    lct_sent_pretrig[bx] = bin;
+  endfunction
+
   // every change that frees o_lct of BX bx is in effect by BX bx + LCT_LAG
   function automatic void compare_lcts(int now_bx);
     while (lct_waiting.size() > 0) begin
@@ -318,18 +326,11 @@ module lia_tb_scoreboard
 
       // the ring keeps what was sent, in the bin of the drift delay in effect two BX earlier
       if (in_change_window(bx)) begin
-        int bin = bx - int'(cfg_of(bx - 2).cfg.drift_delay) - 4;
-        lct_by_pretrig[bin] = lct_seen[bx];
-        readout.lct_stored(bin, bx, lct_seen[bx]);
-        lct_sent[bx] = lct_seen[bx];
-        lct_sent_pretrig[bx] = bin;
+        keep_sent(bx, bx - int'(cfg_of(bx - 2).cfg.drift_delay) - 4, lct_seen[bx]);
         lct_skipped++;
         continue;
       end
-      lct_by_pretrig[pretrig] = word;
-      readout.lct_stored(pretrig, bx, word);
-      lct_sent[bx] = word;
-      lct_sent_pretrig[bx] = pretrig;
+      keep_sent(bx, pretrig, word);
       lct_compared++;
       if (word != 0) lct_nonzero++;
       if (lct_seen[bx] !== word)

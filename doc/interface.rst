@@ -133,7 +133,9 @@ for BX ``t + 1`` or later. Nothing fires while the mode is off.
 Each channel has a one-shot of ``S`` BX (``stretch`` clamped to 1 to 15) with a lockout of ``K`` BX
 (``lockout`` clamped to 1 to 3). A hit ``H(c, m)`` qualifies when it is injected, or when one of the
 channel's accepted edges in BX ``m`` had ``f`` low at all of the ``8 K`` delayed samples before it (the
-level counts as low before cycle 0). The remaining length is
+level counts as low before cycle 0). The stretch that applies to a hit of BX ``m`` is the one in effect
+during BX ``m + 1``, and the lockout that applies to an edge at delayed sample ``a`` is the one in effect
+during BX ``(a + 4) / 8``. The remaining length is
 
 ``r(c, m) = 0`` if ``M(c)``, else ``S`` if the hit qualifies, else ``max(r(c, m - 1) - 1, 0)``,
 

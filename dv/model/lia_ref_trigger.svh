@@ -16,6 +16,7 @@ class lia_ref_trigger;
   protected bit [MAX_CHANNELS-1:0] filtered_history[SAMPLE_HISTORY];
   protected bit [MAX_CHANNELS-1:0] edge_accumulator;
   protected bit [MAX_CHANNELS-1:0] qualified_accumulator;
+  protected bit [MAX_CHANNELS-1:0] late_edges[4];
   protected bit [MAX_CHANNELS-1:0] seen_low;
   protected bit [MAX_CHANNELS-1:0] automask_bits;
   protected int hot_count[MAX_CHANNELS];
@@ -68,6 +69,7 @@ class lia_ref_trigger;
     end
     edge_accumulator = '0;
     qualified_accumulator = '0;
+    foreach (late_edges[i]) late_edges[i] = '0;
     seen_low = '0;
     automask_bits = '0;
     foreach (hot_count[c]) begin
@@ -192,7 +194,6 @@ class lia_ref_trigger;
     bit [MAX_CHANNELS-1:0] delayed;
     bit [MAX_CHANNELS-1:0] filtered;
     bit [MAX_CHANNELS-1:0] previous;
-    bit [MAX_CHANNELS-1:0] recent_high;
     bit [MAX_CHANNELS-1:0] edges;
     int width = filter_width();
 
@@ -214,13 +215,19 @@ class lia_ref_trigger;
     // edges and lockout on the delayed samples
     previous = (t >= 1) ? filtered_history[(t-1)%SAMPLE_HISTORY] : '0;
     edges = filtered & ~previous;
-    recent_high = '0;
-    for (int i = 1; i <= 8 * lockout_length(); i++)
-    if (t - i >= 0) recent_high |= filtered_history[(t-i)%SAMPLE_HISTORY];
     filtered_history[t%SAMPLE_HISTORY] = filtered;
     edge_accumulator |= edges;
-    qualified_accumulator |= edges & ~recent_high;
+    if (t % 8 < 4) qualified_accumulator |= edges & quiet_before(t);
+    else late_edges[t%4] = edges;
     seen_low |= ~filtered;
+  endfunction
+
+  // channels whose filtered level was low at all 8 K delayed samples before a
+  protected function bit [MAX_CHANNELS-1:0] quiet_before(int a);
+    bit [MAX_CHANNELS-1:0] recent_high = '0;
+    for (int i = 1; i <= 8 * lockout_length(); i++)
+    if (a - i >= 0) recent_high |= filtered_history[(a-i)%SAMPLE_HISTORY];
+    return ~recent_high;
   endfunction
 
   // end of the delayed samples of BX bx: raw edges and automatic detection
@@ -318,6 +325,10 @@ class lia_ref_trigger;
     // a change of the settings in effect from BX bx + 1
     if (settings() != settings_before) settings_changed[bx+1] = 1;
     settings_before = settings();
+
+    // edges of phases 4 to 7 take the lockout of BX bx + 1, and their look-back is still kept
+    for (int a = 8 * bx + 4; a < 8 * bx + 8; a++)
+    qualified_edges[bx] |= late_edges[a%4] & quiet_before(a);
 
     mask = cfg.hot_mask | automask_for_bx[bx];
     if (cfg.cfg.mask_all) mask = '1;

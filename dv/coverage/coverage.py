@@ -608,6 +608,8 @@ def main(argv=None):
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--leave-out", action="append", default=[], metavar="TOP",
                         help="testbench whose runs coverage does not build or run")
+    parser.add_argument("--leave-out-define", action="append", default=[], metavar="MACRO",
+                        help="macro whose definition in a run's arguments leaves the run out")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit of a run in seconds")
     parser.add_argument("--build-timeout", type=int, default=1500, help="wall-clock limit of a build in seconds")
@@ -636,6 +638,10 @@ def main(argv=None):
         runs = [r for r in runs if r[0] not in options.leave_out]
         for top in options.leave_out:
             print(f"LEFT OUT {top}: {left_out[top]} runs of the test list not built or run")
+        for macro in options.leave_out_define:
+            defined = [r for r in runs if any(re.match(rf"\+define\+{re.escape(macro)}(=|$)", a) for a in r[3])]
+            runs = [r for r in runs if r not in defined]
+            print(f"LEFT OUT +define+{macro}: {len(defined)} runs of the test list not built or run")
         if not runs:
             sys.exit("no test selected")
         known = read_known(options.known)

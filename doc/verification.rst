@@ -97,6 +97,15 @@ it. ``trig_efficiency`` prints the efficiency of the tracks with four or more la
 the 95% Wilson score interval. The same testbench builds with Verilator (``--binary --timing
 --assert``), which measures line and branch coverage.
 
+The layout builds the larger memories of ``lia_ram_sp`` from the ASAP7 RAM macros, split into banks
+and lanes, when ``LIA_ASAP7_MACROS`` is defined, and every other build uses its flop array. The list's
+runs with ``+define+LIA_ASAP7_MACROS=1`` (``smoke``, four readout tests and ``cfg_spy`` at full size and
+at two slices, and ``readout_lct_two_laps`` at full size) build the memories so, with the project's
+simulation models of the macros in ``rtl/macros``, and compare the block's ports with the reference
+model as every other run does. At full size they reach every macro shape of the block, and in both
+sizes a read of a bank other than that of the last write or idle cycle. A model holds its read data
+until its next read and starts from random contents, as the simulator starts the block.
+
 ``make test``, ``make coverage`` and ``make mutants`` start the longest runs first, in the order of
 ``dv/coverage/durations.tsv``. The table holds the processor time of every run under the simulator and
 under Verilator, of every Verilator build and of every make target that ``make ci`` runs as one job. A run missing from the table starts before all the others,
@@ -108,7 +117,10 @@ dv/coverage/durations.py`` writes the table again from those of a full ``make ci
 compiles one file at a time and takes one of the ``JOBS`` places like a run, and the builds with the most
 run time behind them start first. The runs of a build start as soon as it is done. It leaves out the testbenches named
 in ``COVERAGE_LEAVE_OUT`` (``tb_chamber``), because their runs reach only RTL that the blocks' own
-testbenches measure, and it prints the number of runs left out.
+testbenches measure, and the runs that define a macro named in ``COVERAGE_LEAVE_OUT_DEFINES``
+(``LIA_ASAP7_MACROS``), because each of their two sets of definitions would cost one more Verilator
+build of ``tb_alct`` of about 800 processor-seconds. It prints the number of runs left out. The macro
+branch of ``lia_ram_sp`` is therefore not in the line and branch figures.
 
 The anode, cathode and correlator testbenches force design signals only from processes that never
 wait. A test sets a request, and the process serves it in the same time step. The request state and

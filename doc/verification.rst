@@ -99,8 +99,9 @@ the 95% Wilson score interval. The same testbench builds with Verilator (``--bin
 
 The layout builds the larger memories of ``lia_ram_sp`` from the ASAP7 RAM macros, split into banks
 and lanes, when ``LIA_ASAP7_MACROS`` is defined, and every other build uses its flop array. The list's
-runs with ``+define+LIA_ASAP7_MACROS=1`` (``smoke``, four readout tests and ``cfg_spy`` at full size and
-at two slices, and ``readout_lct_two_laps`` at full size) build the memories so, with the project's
+runs with ``+define+LIA_ASAP7_MACROS=1`` (``smoke``, ``readout_derand_full``, ``readout_dump_modes``,
+``readout_random_ready`` and ``cfg_spy`` in both sizes, ``readout_overlap`` and ``readout_lct_two_laps``
+at full size only) build the memories so, with the project's
 simulation models of the macros in ``rtl/macros``, and compare the block's ports with the reference
 model as every other run does. At full size they reach every macro shape of the block, and in both
 sizes a read of a bank other than that of the last write or idle cycle. A model holds its read data
@@ -119,7 +120,8 @@ run time behind them start first. The runs of a build start as soon as it is don
 in ``COVERAGE_LEAVE_OUT`` (``tb_chamber``), because their runs reach only RTL that the blocks' own
 testbenches measure, and the runs that define a macro named in ``COVERAGE_LEAVE_OUT_DEFINES``
 (``LIA_ASAP7_MACROS``), because each of their two sets of definitions would cost one more Verilator
-build of ``tb_alct`` of about 800 processor-seconds. It prints the number of runs left out. The macro
+build of ``tb_alct`` (760 and 869 processor-seconds for the two builds of ``tb_alct`` now made, in
+``dv/coverage/durations.tsv``). It prints the number of runs left out. The macro
 branch of ``lia_ram_sp`` is therefore not in the line and branch figures.
 
 The anode, cathode and correlator testbenches force design signals only from processes that never

@@ -7,10 +7,7 @@
 # it out.
 COVERAGE_LEAVE_OUT ?= tb_chamber
 
-# The runs with the memories built from the layout's RAM macros check at the ports that the macro build
-# of lia_ram_sp behaves as its flop build. Each of their two sets of definitions would cost one more
-# Verilator build of the anode testbench, about 800 processor-seconds, so coverage leaves them out, and
-# the macro branch of lia_ram_sp is not in the line and branch figures.
+# runs with the layout's RAM macros, left out for their builds (doc/verification.rst, "Running")
 COVERAGE_LEAVE_OUT_DEFINES ?= LIA_ASAP7_MACROS
 
 # The wall-clock limit only guards against a hung run, because each testbench's cycle watchdog ends a

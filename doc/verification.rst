@@ -120,8 +120,8 @@ run time behind them start first. The runs of a build start as soon as it is don
 in ``COVERAGE_LEAVE_OUT`` (``tb_chamber``), because their runs reach only RTL that the blocks' own
 testbenches measure, and the runs that define a macro named in ``COVERAGE_LEAVE_OUT_DEFINES``
 (``LIA_ASAP7_MACROS``), because each of their two sets of definitions would cost one more Verilator
-build of ``tb_alct`` (760 and 869 processor-seconds for the two builds of ``tb_alct`` now made, in
-``dv/coverage/durations.tsv``). It prints the number of runs left out. The macro
+build of ``tb_alct`` (1,069 and 1,311 processor-seconds for the two builds of ``tb_alct`` now made, in
+``dv/coverage/durations.tsv`` from a full ``make ci`` on eight cores). It prints the number of runs left out. The macro
 branch of ``lia_ram_sp`` is therefore not in the line and branch figures.
 
 The anode, cathode and correlator testbenches force design signals only from processes that never

@@ -149,6 +149,11 @@ def split_defines(args):
     return defines, rest
 
 
+def defined_macros(args):
+    """Names of the macros that a run's arguments define."""
+    return {define[len("+define+"):].split("=", 1)[0] for define in split_defines(args)[0]}
+
+
 def variant_name(top, defines):
     if not defines:
         return top
@@ -639,9 +644,9 @@ def main(argv=None):
         for top in options.leave_out:
             print(f"LEFT OUT {top}: {left_out[top]} runs of the test list not built or run")
         for macro in options.leave_out_define:
-            defined = [r for r in runs if any(re.match(rf"\+define\+{re.escape(macro)}(=|$)", a) for a in r[3])]
-            runs = [r for r in runs if r not in defined]
-            print(f"LEFT OUT +define+{macro}: {len(defined)} runs of the test list not built or run")
+            kept = [r for r in runs if macro not in defined_macros(r[3])]
+            print(f"LEFT OUT +define+{macro}: {len(runs) - len(kept)} runs of the test list not built or run")
+            runs = kept
         if not runs:
             sys.exit("no test selected")
         known = read_known(options.known)
